@@ -1,0 +1,2 @@
+// full-tag build
+localparam RQ_SPLIT = 0;

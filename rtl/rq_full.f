@@ -1,0 +1,10 @@
++incdir+rtl
++incdir+rtl/full
+rtl/rq_ren.v
+rtl/rq_fl.v
+rtl/rq_bsy.v
+rtl/rq_stq.v
+rtl/rq_iq.v
+rtl/rq_sel.v
+rtl/rq_rpl.v
+rtl/rq_top.v

@@ -1,0 +1,2 @@
+// width-partitioned build
+localparam RQ_SPLIT = 1;
