@@ -2,7 +2,7 @@
 
 PROGS := qsort list matmul crc32 muldiv
 
-PROG_DIR := dv/tests/cases
+PROG_SRC := dv/tests/cases
 PROG_OUT := build/progs
 RV_PREFIX ?= riscv64-unknown-elf-
 SPIKE ?= $(firstword $(wildcard build/venv/bin/spike) spike)
@@ -10,14 +10,14 @@ PYTHON ?= python3
 
 RV_CFLAGS := -march=rv64im -mabi=lp64 -mcmodel=medany -O2 -ffreestanding \
 	-fno-tree-loop-distribute-patterns -Wall -Werror
-RV_LDFLAGS := -nostdlib -T $(PROG_DIR)/link.ld -Wl,--no-warn-rwx-segments
+RV_LDFLAGS := -nostdlib -T $(PROG_SRC)/link.ld -Wl,--no-warn-rwx-segments
 
 .PHONY: progs
 progs: $(PROGS:%=$(PROG_OUT)/%.trace)
 
-$(PROG_OUT)/%.elf: $(PROG_DIR)/%.c $(PROG_DIR)/crt0.S $(PROG_DIR)/link.ld
+$(PROG_OUT)/%.elf: $(PROG_SRC)/%.c $(PROG_SRC)/crt0.S $(PROG_SRC)/link.ld
 	@mkdir -p $(PROG_OUT)
-	$(RV_PREFIX)gcc $(RV_CFLAGS) $(RV_LDFLAGS) $(PROG_DIR)/crt0.S $< -lgcc -o $@
+	$(RV_PREFIX)gcc $(RV_CFLAGS) $(RV_LDFLAGS) $(PROG_SRC)/crt0.S $< -lgcc -o $@
 
 # The program's exit code is the simulator's, so a failed self-check stops here.
 $(PROG_OUT)/%.trace: $(PROG_OUT)/%.elf dv/tests/trace.py
