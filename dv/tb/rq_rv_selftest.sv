@@ -58,8 +58,9 @@ module rq_rv_selftest;
       rs2_val = regs[rs2];
 
       // destination register
-      if (recs[index].rd != rd && (recs[index].rd != 0 || rd != 0))
-        mismatch(index, "rd", 64'(rd), 64'(recs[index].rd));
+      if (recs[index].rd != rd) mismatch(index, "rd", 64'(rd), 64'(recs[index].rd));
+      if (recs[index].rd == 0 && recs[index].rd_val != 0)
+        mismatch(index, "value without rd", 0, recs[index].rd_val);
 
       // memory address
       addr = rv_mem_addr(recs[index].insn, rs1_val);

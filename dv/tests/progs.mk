@@ -27,3 +27,20 @@ $(PROG_OUT)/%.trace: $(PROG_OUT)/%.elf dv/tests/trace.py
 	mv $@.tmp $@
 
 .PRECIOUS: $(PROG_OUT)/%.elf
+
+# Replays every trace on the package's models alone, without the block.
+.PHONY: progs-check
+progs-check: progs
+	@passed=0; failed=0; \
+	for prog in $(PROGS); do \
+		log=$(PROG_OUT)/$$prog.check.log; \
+		if $(call sim_cmd,dv/tb/rq_rv_pkg.sv dv/tb/rq_rv_selftest.sv,rq_rv_selftest,1,,+TRACE=$(PROG_OUT)/$$prog.trace,$(PROG_OUT)/$$prog.check.status) \
+			> $$log 2>&1 && grep -q "TEST rv_selftest PASS" $$log; then \
+			passed=$$((passed + 1)); \
+		else \
+			failed=$$((failed + 1)); \
+			echo "failed: $$prog (log $$log)"; \
+		fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
