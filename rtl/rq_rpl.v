@@ -77,14 +77,17 @@ module rq_rpl (
   wire rq_rpl_last_match = rq_ld_cancel_valid &&
       rq_rpl_tag_q[rq_rpl_last*RQ_TAG_W+:RQ_TAG_W] == rq_ld_cancel_tag;
 
+  // A slot released by a mispredict is confirmed as well. Every op that holds
+  // its bit is killed in the same cycle, but the busy table would otherwise
+  // keep the bit on the dead tags until they are handed out again.
   always @* begin
     rq_rpl_cancel_vec  = {RQ_NUM_SHADOW{1'b0}};
-    rq_rpl_confirm_vec = {RQ_NUM_SHADOW{1'b0}};
+    rq_rpl_confirm_vec = rq_rpl_live_q & rq_rpl_killed & {RQ_NUM_SHADOW{~rq_flush}};
     if (rq_rpl_last_live) begin
       if (rq_rpl_last_match) begin
         rq_rpl_cancel_vec = rq_rpl_last_hot;
       end else begin
-        rq_rpl_confirm_vec = rq_rpl_last_hot;
+        rq_rpl_confirm_vec = rq_rpl_confirm_vec | rq_rpl_last_hot;
       end
     end
   end

@@ -27,10 +27,6 @@ module rq_rpl_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rq_rpl_cancel_vec))
   else $error("cancel vector %b is not one-hot", rq_rpl_cancel_vec);
 
-  a_confirm_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rq_rpl_confirm_vec))
-  else $error("confirm vector %b is not one-hot", rq_rpl_confirm_vec);
-
   a_cancel_confirm_apart :
   assert property (@(posedge clk) disable iff (!rst_n) (rq_rpl_cancel_vec & rq_rpl_confirm_vec) == '0)
   else $error("slot cancelled and confirmed together: %b", rq_rpl_cancel_vec & rq_rpl_confirm_vec);
