@@ -314,8 +314,9 @@ other ops, on the cancelled load.
   later.
 * Ops that did not depend on the load are not affected.
 
-An op on its port in cycle T can only depend on loads whose cancel falls in T
-or later, so ``rq_iss_kill`` in T+1 is the last word on it. A load that is
+An op on its port in cycle T can still depend only on a load whose cancel
+falls in T itself, because every older load has been confirmed or cancelled by
+then. So ``rq_iss_kill`` in T+1 is the last word on it. A load that is
 itself killed this way gives no cancel and no refill.
 
 Branch resolve

@@ -170,4 +170,6 @@ takes slot ``T mod 4`` and is live until the end of T+3. ``rq_rpl`` compares
 the cancel input in T+3 with the load's destination tag. A matching cancel
 drives ``rq_rpl_cancel_vec``. A live load that reaches the end of T+3 without
 one drives ``rq_rpl_confirm_vec``. A slot is released early when its load is
-killed by a mispredict or by a port kill, or on flush.
+killed by a mispredict, and then drives its bit of ``rq_rpl_confirm_vec`` in
+that cycle, so the busy table does not keep the bit on the dead tags. A load
+killed by a port kill in T takes no slot. Flush releases every slot.

@@ -1,4 +1,5 @@
 // Randers-IQ shared widths and codes, included inside each module body
+/* verilator lint_off UNUSEDPARAM */
 
 // sizes
 localparam RQ_SLOTS = 4;
@@ -63,3 +64,4 @@ localparam RQ_R6_BASE = 16;
 localparam RQ_R6_SIZE = 16;
 localparam RQ_R7_BASE = 32;
 localparam RQ_R7_SIZE = 32;
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,130 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written, by reviewers who had only
+the requirements and the plan and who worked concrete cases through it. A
+second reading of the plan later added two cases (SR rows). Every row below
+was fixed in the plan or the specification before the RTL. The last column
+names the test or run that covers the case and says whether it has run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - The map is read in RN1 and written in RN2, so the next bundle reads a
+       stale tag for a register the previous bundle writes. It issues early
+       and a tag is later freed twice.
+     - high
+     - Map read and write in the same RN1 cycle. Only the in-bundle bypass is
+       left for RN2.
+     - ``raw_waw``, every ``spike_prog`` run
+   * - DR-2
+     - A DS stall holds RN2 and RN2 repeats its map write, checkpoint copy and
+       rename report, so a bundle is reported twice.
+     - high
+     - One-time actions happen only in the cycle a bundle leaves its stage.
+       A held stage repeats only its snoops.
+     - ``stall``
+   * - DR-3
+     - A registered ready cannot see a stall decided in DS, so the bundle
+       accepted in the first stall cycle is lost.
+     - high
+     - One-bundle skid register ahead of RN1. Ready means the skid is empty.
+     - ``stall``, ``backpressure``
+   * - DR-4
+     - An 8-tag buffer behind a two-stage pick gives 2.67 tags a cycle, below
+       the 3.8 ops a cycle target.
+     - high
+     - 16-tag buffer, refilled whenever buffer and pick stages hold at most
+       twelve tags, decided from registers.
+     - ``mix`` in both builds, ``tb_fl`` sustained-rate test
+   * - DR-5
+     - Allocation vectors cleared only on a correct resolve. A reused
+       checkpoint that mispredicts again frees tags that are live.
+     - high
+     - Every release clears the vector and the live bit. Killed ops make no
+       adds and no checkpoint writes.
+     - ``tb_fl`` mispredict and reuse test
+   * - DR-6
+     - A correct resolve of ``t`` in the cycle an op carrying ``t`` is renamed
+       leaves bit ``t`` behind, and a later reuse of ``t`` kills or frees the
+       wrong thing.
+     - high
+     - A resolve clears its bit in every mask written that cycle, and its
+       vector ends empty whatever is added that cycle.
+     - ``tb_fl`` resolve-with-add test
+   * - DR-7
+     - A branch issued on a speculative source resolves before its replay
+       kill, and a killed divide or load later broadcasts.
+     - high
+     - The port kill binds the execution units as a mispredict does. The block
+       ignores a resolve for a tag that is not live.
+     - execution models obey the kill in every test; directed load-miss tests
+       with branch, divide, multiply and load dependents are planned
+   * - DR-8
+     - A confirm clears stored vectors but not vectors written in the same
+       cycle, so a reused slot later cancels a finished producer and the
+       queue deadlocks.
+     - high
+     - Confirm and cancel mask every next-state vector and every broadcast's
+       vector in their own cycle.
+     - ``rq_rpl`` checker (no vector holds a free slot's bit); random replay
+       test under the watchdog is planned
+   * - DR-9
+     - The flush rebuild frees tags that already sit in the tag buffer, so a
+       tag is handed out twice.
+     - high
+     - Flush and reset empty the buffer and both pick stages.
+     - ``tb_fl`` flush test, ``flush_basic``, register-state checker
+   * - DR-10
+     - Split build. An R5 entry keeps the low bits of a ready wide tag and is
+       woken by an unrelated broadcast.
+     - high
+     - The CAM field holds a pending source only. A ready source is written as
+       0 and a match updates a pending source only.
+     - partitioned-match checker in every split run, ``tb_iqsel`` split tests
+   * - DR-11
+     - The wakeup-select loop as first planned was 27 to 31 gate levels with
+       input pins inside it, estimated at 2.4 to 3.0 ns.
+     - high
+     - Buses 4 to 7 compared a cycle early into registered match bits. Port
+       ready, cancel and kill act at the issue-register load. Payload read in
+       IS.
+     - ``make synth BUILD=full`` and ``make synth BUILD=split``
+   * - DR-12
+     - A unit-by-unit layout splits the loop across ``rq_iq`` and ``rq_sel``
+       and no run times it.
+     - medium
+     - ``rq_iq`` and ``rq_sel`` are always laid out together.
+     - ``make pnr`` (not yet run)
+   * - DR-13
+     - The reset map gave ``x0`` tag 96, which was also free.
+     - low
+     - ``x0`` is tag 0, ``x1`` to ``x31`` are tags 97 to 127, tags 1 to 96
+       are free.
+     - ``reset_mid``, ``tb_fl`` reset-order test
+   * - SR-1
+     - A branch is killed in RN2 before its checkpoint is live, while a
+       younger op of its bundle already added a tag to its allocation vector.
+       The mispredict returns that tag from the older checkpoint's vector
+       only, so the stale copy later frees the tag while it is mapped.
+     - high
+     - A mispredict removes the returned tags from all sixteen allocation
+       vectors, live or not.
+     - ``tb_fl`` not-live-checkpoint test, ``rq_fl`` checker
+   * - SR-2
+     - A divide is on its port in the cycle its branch ``t`` resolves
+       correctly. Its mask on the port still holds ``t``, the divider keeps
+       it, and a later mispredict of a reused ``t`` kills the divide, which
+       never broadcasts.
+     - high
+     - The specification makes the execution unit clear a resolved bit from
+       every mask it holds, including the op it takes in the resolve cycle.
+     - execution models in the testbench follow the rule; a directed test is
+       planned with the branch recovery tests
