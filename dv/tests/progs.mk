@@ -5,7 +5,7 @@ PROGS := qsort list matmul crc32 muldiv
 PROG_SRC := dv/tests/cases
 PROG_OUT := build/progs
 RV_PREFIX ?= riscv64-unknown-elf-
-SPIKE ?= $(firstword $(wildcard build/venv/bin/spike) spike)
+SPIKE ?= $(firstword $(wildcard build/spike/riscv/data/bin/spike) spike)
 PYTHON ?= python3
 
 RV_CFLAGS := -march=rv64im -mabi=lp64 -mcmodel=medany -O2 -ffreestanding \
