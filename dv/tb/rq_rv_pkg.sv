@@ -18,20 +18,20 @@ package rq_rv_pkg;
   localparam bit [2:0] RV_STORE = 3'd5;
 
   // major opcodes
-  localparam bit [6:0] OPC_LOAD = 7'h03;
-  localparam bit [6:0] OPC_MISC_MEM = 7'h0f;
-  localparam bit [6:0] OPC_OP_IMM = 7'h13;
-  localparam bit [6:0] OPC_AUIPC = 7'h17;
-  localparam bit [6:0] OPC_OP_IMM_32 = 7'h1b;
-  localparam bit [6:0] OPC_STORE = 7'h23;
-  localparam bit [6:0] OPC_OP = 7'h33;
-  localparam bit [6:0] OPC_LUI = 7'h37;
-  localparam bit [6:0] OPC_OP_32 = 7'h3b;
-  localparam bit [6:0] OPC_BRANCH = 7'h63;
-  localparam bit [6:0] OPC_JALR = 7'h67;
-  localparam bit [6:0] OPC_JAL = 7'h6f;
+  localparam bit [6:0] RV_OPC_LOAD = 7'h03;
+  localparam bit [6:0] RV_OPC_MISC_MEM = 7'h0f;
+  localparam bit [6:0] RV_OPC_OP_IMM = 7'h13;
+  localparam bit [6:0] RV_OPC_AUIPC = 7'h17;
+  localparam bit [6:0] RV_OPC_OP_IMM_32 = 7'h1b;
+  localparam bit [6:0] RV_OPC_STORE = 7'h23;
+  localparam bit [6:0] RV_OPC_OP = 7'h33;
+  localparam bit [6:0] RV_OPC_LUI = 7'h37;
+  localparam bit [6:0] RV_OPC_OP_32 = 7'h3b;
+  localparam bit [6:0] RV_OPC_BRANCH = 7'h63;
+  localparam bit [6:0] RV_OPC_JALR = 7'h67;
+  localparam bit [6:0] RV_OPC_JAL = 7'h6f;
 
-  localparam bit [6:0] FUNCT7_MULDIV = 7'h01;
+  localparam bit [6:0] RV_FUNCT7_MULDIV = 7'h01;
 
   // immediates
   function automatic longint unsigned rv_imm_i(input int unsigned insn);
@@ -143,35 +143,35 @@ package rq_rv_pkg;
     rd  = 0;
 
     case (opcode)
-      OPC_LUI, OPC_AUIPC, OPC_JAL: begin
+      RV_OPC_LUI, RV_OPC_AUIPC, RV_OPC_JAL: begin
         rd = field_rd;
       end
-      OPC_OP_IMM, OPC_OP_IMM_32: begin
+      RV_OPC_OP_IMM, RV_OPC_OP_IMM_32: begin
         rs1 = field_rs1;
         rd  = field_rd;
       end
-      OPC_OP, OPC_OP_32: begin
+      RV_OPC_OP, RV_OPC_OP_32: begin
         rs1 = field_rs1;
         rs2 = field_rs2;
         rd  = field_rd;
-        if (funct7 == FUNCT7_MULDIV) cls = funct3[2] ? RV_DIV : RV_MUL;
+        if (funct7 == RV_FUNCT7_MULDIV) cls = funct3[2] ? RV_DIV : RV_MUL;
       end
-      OPC_JALR: begin
+      RV_OPC_JALR: begin
         cls = RV_BRANCH;
         rs1 = field_rs1;
         rd  = field_rd;
       end
-      OPC_BRANCH: begin
+      RV_OPC_BRANCH: begin
         cls = RV_BRANCH;
         rs1 = field_rs1;
         rs2 = field_rs2;
       end
-      OPC_LOAD: begin
+      RV_OPC_LOAD: begin
         cls = RV_LOAD;
         rs1 = field_rs1;
         rd  = field_rd;
       end
-      OPC_STORE: begin
+      RV_OPC_STORE: begin
         cls = RV_STORE;
         rs1 = field_rs1;
         rs2 = field_rs2;
@@ -259,16 +259,16 @@ package rq_rv_pkg;
     bit [31:0] word;
 
     case (opcode)
-      OPC_LUI: return rv_imm_u(insn);
-      OPC_AUIPC: return pc + rv_imm_u(insn);
-      OPC_JAL, OPC_JALR: return pc + 4;
+      RV_OPC_LUI: return rv_imm_u(insn);
+      RV_OPC_AUIPC: return pc + rv_imm_u(insn);
+      RV_OPC_JAL, RV_OPC_JALR: return pc + 4;
 
-      OPC_OP_IMM, OPC_OP: begin
-        if (opcode == OPC_OP && funct7 == FUNCT7_MULDIV) return rv_muldiv(funct3, a, rs2_val);
-        b = (opcode == OPC_OP) ? rs2_val : rv_imm_i(insn);
+      RV_OPC_OP_IMM, RV_OPC_OP: begin
+        if (opcode == RV_OPC_OP && funct7 == RV_FUNCT7_MULDIV) return rv_muldiv(funct3, a, rs2_val);
+        b = (opcode == RV_OPC_OP) ? rs2_val : rv_imm_i(insn);
         shift = b[5:0];
         case (funct3)
-          3'd0: return (opcode == OPC_OP && alternate) ? a - b : a + b;
+          3'd0: return (opcode == RV_OPC_OP && alternate) ? a - b : a + b;
           3'd1: return a << shift;
           3'd2: return ($signed(a) < $signed(b)) ? 1 : 0;
           3'd3: return (a < b) ? 1 : 0;
@@ -283,13 +283,14 @@ package rq_rv_pkg;
         endcase
       end
 
-      OPC_OP_IMM_32, OPC_OP_32: begin
-        if (opcode == OPC_OP_32 && funct7 == FUNCT7_MULDIV)
+      RV_OPC_OP_IMM_32, RV_OPC_OP_32: begin
+        if (opcode == RV_OPC_OP_32 && funct7 == RV_FUNCT7_MULDIV)
           return rv_muldiv_word(funct3, a, rs2_val);
-        b = (opcode == OPC_OP_32) ? rs2_val : rv_imm_i(insn);
+        b = (opcode == RV_OPC_OP_32) ? rs2_val : rv_imm_i(insn);
         shift = {1'b0, b[4:0]};
         case (funct3)
-          3'd0: word = (opcode == OPC_OP_32 && alternate) ? a[31:0] - b[31:0] : a[31:0] + b[31:0];
+          3'd0:
+          word = (opcode == RV_OPC_OP_32 && alternate) ? a[31:0] - b[31:0] : a[31:0] + b[31:0];
           3'd1: word = a[31:0] << shift;
           3'd5: begin
             if (alternate) word = $signed(a[31:0]) >>> shift;
@@ -309,9 +310,9 @@ package rq_rv_pkg;
     bit [6:0] opcode = insn[6:0];
 
     case (opcode)
-      OPC_LOAD:  return rs1_val + rv_imm_i(insn);
-      OPC_STORE: return rs1_val + rv_imm_s(insn);
-      default:   return 0;
+      RV_OPC_LOAD: return rs1_val + rv_imm_i(insn);
+      RV_OPC_STORE: return rs1_val + rv_imm_s(insn);
+      default: return 0;
     endcase
   endfunction
 
@@ -321,8 +322,8 @@ package rq_rv_pkg;
     bit [2:0] funct3 = insn[14:12];
 
     case (opcode)
-      OPC_JAL, OPC_JALR: return 1;
-      OPC_BRANCH: begin
+      RV_OPC_JAL, RV_OPC_JALR: return 1;
+      RV_OPC_BRANCH: begin
         case (funct3)
           3'd0: return rs1_val == rs2_val;
           3'd1: return rs1_val != rs2_val;
@@ -345,9 +346,9 @@ package rq_rv_pkg;
 
     if (!rv_is_taken(insn, rs1_val, rs2_val)) return pc + 4;
     case (opcode)
-      OPC_JAL:  return pc + rv_imm_j(insn);
-      OPC_JALR: return (rs1_val + rv_imm_i(insn)) & ~64'd1;
-      default:  return pc + rv_imm_b(insn);
+      RV_OPC_JAL: return pc + rv_imm_j(insn);
+      RV_OPC_JALR: return (rs1_val + rv_imm_i(insn)) & ~64'd1;
+      default: return pc + rv_imm_b(insn);
     endcase
   endfunction
 
