@@ -23,6 +23,8 @@ module rq_tb_exe #(
     int resolve_at;
     bit [6:0] rd_tag;
     longint unsigned value;
+    longint unsigned v1;
+    longint unsigned v2;
   } job_t;
 
   int stall_pct = 0;
@@ -52,13 +54,13 @@ module rq_tb_exe #(
     index = ops[uid].p.trace;
     if (ops[uid].p.cls == CLS_STORE || ops[uid].p.cls == CLS_LOAD) begin
       if (rv_mem_addr(trace[index].insn, v1) != trace[index].mem_addr)
-        $error("port %0d trace %0d address %h, trace has %h", PORT, index,
-               rv_mem_addr(trace[index].insn, v1), trace[index].mem_addr);
+        tb_error($sformatf("port %0d trace %0d address %h, trace has %h", PORT, index,
+                           rv_mem_addr(trace[index].insn, v1), trace[index].mem_addr));
     end
     if (ops[uid].p.cls == CLS_BRANCH && index + 1 < trace.size()) begin
       taken = rv_is_taken(trace[index].insn, v1, v2);
       if (ops[uid].p.rd == 0 && taken != (trace[index+1].pc != trace[index].pc + 4))
-        $error("trace %0d branch outcome %0d disagrees with the trace", index, taken);
+        tb_error($sformatf("trace %0d branch outcome %0d disagrees with the trace", index, taken));
     end
   endtask
 
@@ -75,8 +77,9 @@ module rq_tb_exe #(
     last_issue = ops[uid].live_issue;
     v1 = regfile[iss_rs1_tag];
     v2 = regfile[iss_rs2_tag];
-    spike_checks(uid, v1, v2);
     job = '{default: 0};
+    job.v1 = v1;
+    job.v2 = v2;
     job.uid = uid;
     job.issue_no = ops[uid].live_issue;
     job.taken = cycle;
@@ -136,10 +139,14 @@ module rq_tb_exe #(
     job_t keep[$];
     foreach (jobs[j]) begin
       if (!issue_alive(jobs[j].uid, jobs[j].issue_no)) continue;
+
+      // values are checked once the op can no longer be replayed
+      if (jobs[j].taken + 1 == cycle) spike_checks(jobs[j].uid, jobs[j].v1, jobs[j].v2);
       if (jobs[j].write_at == cycle && jobs[j].taken != cycle)
         regfile[jobs[j].rd_tag] = jobs[j].value;
       if (jobs[j].complete_at == cycle) ops[jobs[j].uid].completed = 1;
-      if (jobs[j].write_at > cycle || jobs[j].complete_at > cycle || jobs[j].resolve_at >= 0)
+      if (jobs[j].write_at > cycle || jobs[j].complete_at > cycle || jobs[j].resolve_at >= 0 ||
+          jobs[j].taken >= cycle)
         keep.push_back(jobs[j]);
     end
     jobs = keep;

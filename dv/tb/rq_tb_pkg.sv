@@ -64,6 +64,12 @@ package rq_tb_pkg;
   bit inflight[int];
   int returning[int];
   int tag_slack;
+  int tb_errors;
+
+  function automatic void tb_error(string what);
+    tb_errors++;
+    $error("cycle %0d: %s", cycle, what);
+  endfunction
 
   function automatic longint unsigned mix64(longint unsigned a, longint unsigned b,
                                             longint unsigned c);

@@ -299,7 +299,7 @@
     $display("MEASURE stall_region_r7 %0d", stall_region[2]);
     $display("MEASURE tag_checks %0d", u_chk.tag_checks);
     $display("MEASURE committed %0d", u_ref.committed);
-    errors += u_ref.errors + u_chk.errors;
+    errors += u_ref.errors + u_chk.errors + tb_errors;
     if (errors != 0) $fatal(1, "TEST %s FAIL with %0d errors", test_name, errors);
     $display("TEST %s PASS", test_name);
     $finish;

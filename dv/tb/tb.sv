@@ -165,6 +165,7 @@ module tb;
   int last_flush = -100;
   int last_commit_prog = -1;
   int errors;
+  bit debug = $test$plusargs("DEBUG");
 
   // previous-cycle values for the event and handshake checks
   bit [5:0] ready_prev;
@@ -336,7 +337,12 @@ module tb;
       transfers_at[since_reset] = 1;
     end
 
-    u_cmt.decide(uids);
+    // triage switch: keep commits out of the flush cycle
+    if (rq_flush && $test$plusargs("NO_FLUSH_COMMIT")) begin
+      u_cmt.stop = 1;
+      u_cmt.decide(uids);
+      u_cmt.stop = 0;
+    end else u_cmt.decide(uids);
     commit_checks(uids);
     u_ref.on_commit(uids);
 
@@ -360,6 +366,13 @@ module tb;
     u_exe5.step();
     u_load.step();
 
+    if (debug) begin
+      if (rq_rpt_valid != 0) $display("DBG %0d report %b new %h old %h", cycle, rq_rpt_valid, rq_rpt_new_tag, rq_rpt_old_tag);
+      if (rq_cmt_valid != 0) $display("DBG %0d commit %b rd %h new %h old %h", cycle, rq_cmt_valid, rq_cmt_rd, rq_cmt_new_tag, rq_cmt_old_tag);
+      if (rq_br_valid) $display("DBG %0d resolve %0d mispredict %0d", cycle, rq_br_tag, rq_br_mispredict);
+      if (rq_flush) $display("DBG %0d flush", cycle);
+      if (rq_disp_ready && rq_disp_valid[0]) $display("DBG %0d transfer %b rd %h rs1 %h rs2 %h", cycle, rq_disp_valid, rq_disp_rd, rq_disp_rs1, rq_disp_rs2);
+    end
     if (rq_flush) begin
       u_ref.on_flush();
       clear_models();
