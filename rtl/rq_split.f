@@ -8,4 +8,5 @@ rtl/rq_iq.v
 rtl/rq_sel.v
 rtl/rq_rpl.v
 rtl/rq_stq_pick.v
+rtl/rq_iq_entry.v
 rtl/rq_top.v
