@@ -1,0 +1,4 @@
++incdir+rtl
++incdir+rtl/full
+rtl/rq_fl.v
+dv/unit/tb_fl.sv
