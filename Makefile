@@ -1,0 +1,176 @@
+# Randers-IQ build, test and implementation targets
+
+BUILD ?= full
+SEED ?= 1
+TEST ?=
+PROG ?=
+RANDINIT ?= 1
+JOBS ?= $(shell nproc)
+RUN_TIMEOUT ?= 900
+
+TOP := rq_top
+RTL_LIST = rtl/rq_$(1).f
+TB_FILES = -f $(call RTL_LIST,$(1)) -f dv/checkers.f -f dv/tb.f
+REGRESS_LIST := dv/tests/regress.list
+TEST_DIR := build/test
+PROG_DIR := build/progs
+LINT_WAIVERS := dv/lint/waivers.vlt
+
+# unit testbenches: name, file list, top, modules started at random
+# A unit testbench passes with "TEST <top> PASS" in its log.
+UNITS := fl iqsel
+UNIT_LIST_fl := dv/unit/fl.f
+UNIT_TOP_fl := tb_fl
+UNIT_DUT_fl := rq_fl
+UNIT_LIST_iqsel := dv/unit/iqsel.f
+UNIT_TOP_iqsel := tb_iqsel
+UNIT_DUT_iqsel := rq_iq rq_sel
+
+# synthesis settings for the ASAP7 slow corner
+SYNTH_DIR = build/synth/$(BUILD)
+SYNTH_SDC := syn/rq_top.sdc
+ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
+	SEQ_RVT_SS_nldm_220123.lib \
+	AO_RVT_SS_nldm_211120.lib.gz \
+	INVBUF_RVT_SS_nldm_220122.lib.gz \
+	OA_RVT_SS_nldm_211120.lib.gz \
+	SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+PNR_DIR := build/pnr
+
+include tools/tools.mk
+-include dv/tests/progs.mk
+
+.PHONY: all test unit lint elab synth pnr mutants mutants-ci progs clean FORCE
+.DELETE_ON_ERROR:
+
+all: lint test unit elab
+
+# Simulation runs are named <build>.<test>.<seed>[.<program>] and leave
+# <name>.log and <name>.result in build/test.
+ifeq ($(TEST),)
+RUNS := $(shell awk '!/^[[:space:]]*(\#|$$)/ { n = $$1 "." $$2 "." $$3; if (NF > 3) n = n "." $$4; print n }' $(REGRESS_LIST) 2>/dev/null)
+else
+RUNS := $(BUILD).$(TEST).$(SEED)$(if $(PROG),.$(PROG))
+endif
+RUN_PROGS := $(sort $(foreach run,$(RUNS),$(word 4,$(subst ., ,$(run)))))
+
+# $(call run_sim,<name>,<expected test>,<sources>,<top>,<seed>,<random modules>,<plusargs>,<trace>)
+define run_sim
+	@mkdir -p $(TEST_DIR)
+	@log=$(TEST_DIR)/$(1).log; status=$(TEST_DIR)/$(1).status; rm -f $$status; \
+	if [ -n "$(8)" ] && [ ! -f "$(8)" ]; then \
+		echo "missing program trace $(8)" > $$log; verdict=NOTRACE; rc=-; \
+	else \
+		timeout $(RUN_TIMEOUT) $(call sim_cmd,$(3),$(4),$(5),$(if $(filter 1,$(RANDINIT)),$(6)),$(7),$$status) > $$log 2>&1; \
+		rc=$$?; \
+		if [ $$rc -eq 124 ]; then verdict=TIMEOUT; \
+		elif [ -f $$status ] && $(call sim_refused,$$status); then verdict=BUILD; \
+		elif [ $$rc -eq 0 ] && grep -qw "TEST $(2) PASS" $$log; then verdict=PASS; \
+		else verdict=FAIL; fi; \
+	fi; \
+	echo "$$verdict $(1) exit=$$rc" > $(TEST_DIR)/$(1).result; \
+	echo "$$verdict $(1)"
+endef
+
+# $(call summarize,<run names>)
+define summarize
+	@passed=0; failed=0; \
+	for run in $(1); do \
+		if grep -qs '^PASS ' $(TEST_DIR)/$$run.result; then passed=$$((passed + 1)); \
+		else failed=$$((failed + 1)); echo "failed: $$run (log $(TEST_DIR)/$$run.log)"; fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+endef
+
+$(TEST_DIR)/unit.%.result: FORCE
+	$(call run_sim,unit.$*,$(UNIT_TOP_$*),-f $(UNIT_LIST_$*),$(UNIT_TOP_$*),$(SEED),$(UNIT_DUT_$*),,)
+
+$(TEST_DIR)/%.result: FORCE
+	$(eval fields := $(subst ., ,$*))
+	$(eval prog := $(word 4,$(fields)))
+	$(call run_sim,$*,$(word 2,$(fields)),$(call TB_FILES,$(word 1,$(fields))),tb,$(word 3,$(fields)),$(TOP),+TEST=$(word 2,$(fields)) $(if $(prog),+PROG=$(prog) +TRACE=$(PROG_DIR)/$(prog).trace),$(if $(prog),$(PROG_DIR)/$(prog).trace))
+
+test:
+ifneq ($(RUN_PROGS),)
+	@$(MAKE) --no-print-directory progs PROGS="$(RUN_PROGS)" || echo "program build failed"
+endif
+	@rm -f $(foreach run,$(RUNS),$(TEST_DIR)/$(run).result)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach run,$(RUNS),$(TEST_DIR)/$(run).result) || true
+	$(call summarize,$(RUNS))
+
+unit:
+	@rm -f $(foreach unit,$(UNITS),$(TEST_DIR)/unit.$(unit).result)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach unit,$(UNITS),$(TEST_DIR)/unit.$(unit).result) || true
+	$(call summarize,$(addprefix unit.,$(UNITS)))
+
+ifeq ($(wildcard dv/tests/progs.mk),)
+progs:
+	@echo "progs: dv/tests/progs.mk is missing" >&2
+	@exit 1
+endif
+
+# lint and elaboration of both builds
+LINT_SLANG_WAIVERS = $(shell sed -n 's|^// slang \(-Wno-[a-z-]*\).*|\1|p' $(LINT_WAIVERS))
+
+# The four lint runs go in parallel, because Verilator alone takes over a
+# minute on each build.
+LINT_DIR := build/lint
+
+lint:
+	@mkdir -p $(LINT_DIR)
+	@for build in full split; do \
+		verilator --lint-only -Wall -f rtl/rq_$$build.f --top-module $(TOP) $(LINT_WAIVERS) \
+			> $(LINT_DIR)/$$build.verilator.log 2>&1 && echo pass >> $(LINT_DIR)/$$build.verilator.log & \
+		slang -q -f rtl/rq_$$build.f --top $(TOP) -Werror $(LINT_SLANG_WAIVERS) \
+			> $(LINT_DIR)/$$build.slang.log 2>&1 && echo pass >> $(LINT_DIR)/$$build.slang.log & \
+	done; \
+	wait; \
+	status=0; \
+	for log in $(foreach build,full split,$(foreach tool,verilator slang,$(LINT_DIR)/$(build).$(tool).log)); do \
+		echo "== $$log"; grep -v '^- V' $$log | grep -v '^pass$$' || true; \
+		tail -n 1 $$log | grep -qx pass || status=1; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "lint passed"; else echo "lint failed"; exit 1; fi
+
+elab:
+	@status=0; \
+	for build in full split; do \
+		echo "elab $$build"; \
+		$(call elab_cmd,rtl/rq_$$build.f,$(TOP)) || status=1; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "elab passed"; else echo "elab failed"; exit 1; fi
+
+# full-size synthesis, with rq_iq and rq_sel kept for the loop report
+synth:
+	@mkdir -p $(SYNTH_DIR)
+	$(call synth_cmd,$(call RTL_LIST,$(BUILD)),$(TOP),$(SYNTH_SDC),$(SYNTH_DIR),rq_iq rq_sel,u_sel/*,u_iq/*,)
+
+# Layout runs one block at a time, because the whole block is past 40,000
+# cells. rq_iq and rq_sel are laid out together in the syn/rq_iqsel.v
+# wrapper, and PNR_PARAMS can shrink them (NUM_ENTRIES=32).
+PNR_BLOCK ?= rq_iqsel
+PNR_PARAMS ?=
+PNR_WORK = $(PNR_DIR)/$(BUILD)/$(PNR_BLOCK)
+
+pnr:
+	@mkdir -p $(PNR_WORK)
+	@cp $(call RTL_LIST,$(BUILD)) $(PNR_WORK)/files.f
+	$(if $(filter rq_iqsel,$(PNR_BLOCK)),@echo syn/rq_iqsel.v >> $(PNR_WORK)/files.f)
+	$(call synth_cmd,$(PNR_WORK)/files.f,$(PNR_BLOCK),$(SYNTH_SDC),$(PNR_WORK),,,,$(PNR_PARAMS))
+	$(call pnr_cmd,syn/config.mk,$(PNR_WORK),DESIGN_NAME=$(PNR_BLOCK) SYNTH_NETLIST_FILES=$(abspath $(PNR_WORK)/$(PNR_BLOCK).v))
+
+# deliberate RTL faults, applied to copies of rtl/ only
+mutants:
+	@dv/mutants/run.sh all
+
+mutants-ci:
+	@dv/mutants/run.sh ci
+
+clean:
+	rm -rf build
+
+FORCE:

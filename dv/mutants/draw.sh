@@ -1,0 +1,164 @@
+#!/usr/bin/env bash
+# Draw one-line RTL faults into dv/mutants/table.tsv
+set -euo pipefail
+
+# Usage: dv/mutants/draw.sh [rows per kind]
+# Rows already in the table stay as they are. New rows are added for lines
+# the table does not hold yet, until each kind (control, data) has the count.
+per_kind=${1:-15}
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table=$root/dv/mutants/table.tsv
+cd "$root"
+
+# fixed random stream, so a draw can be repeated
+random_source() {
+  openssl enc -aes-256-ctr -pass pass:randers-iq-mutants -nosalt -pbkdf2 </dev/zero 2>/dev/null
+}
+
+# test that must catch a fault in each unit (build:test:seed or unit:name)
+test_for() {
+  case $1 in
+    rtl/rq_fl*.v) echo "unit:fl" ;;
+    rtl/rq_iq*.v | rtl/rq_sel*.v) echo "unit:iqsel" ;;
+    *) echo "full:random:1" ;;
+  esac
+}
+
+if [ ! -f "$table" ]; then
+  {
+    echo "# Deliberate test bugs. Each row is applied to a copy of rtl/ under build/mutants and never to the product."
+    printf '# id\tfile\tline\told\tnew\ttest\tci\tkind\toperator\n'
+  } >"$table"
+fi
+
+files=$(ls rtl/rq_*.v | grep -v '^rtl/rq_top\.v$')
+
+# Each logic line gets the kind of what it assigns and one fault from the
+# operator list, picked by line number among those that fit the line.
+fault_rules='
+function trim(text) {
+  sub(/^[ \t]+/, "", text)
+  sub(/[ \t]+$/, "", text)
+  return text
+}
+
+function swap_first(text, from, to,   at) {
+  at = index(text, from)
+  return substr(text, 1, at - 1) to substr(text, at + length(from))
+}
+
+function first_of(text, a, b,   at_a, at_b) {
+  at_a = index(text, a)
+  at_b = index(text, b)
+  if (at_a == 0) return b
+  if (at_b == 0) return a
+  return at_a <= at_b ? a : b
+}
+
+function flip_constant(text,   literal, base, digits, last, value, flipped) {
+  match(text, /[0-9]+\047[bdh][0-9a-fA-F_]+/)
+  literal = substr(text, RSTART, RLENGTH)
+  base = substr(literal, index(literal, "\047") + 1, 1)
+  digits = substr(literal, 1, length(literal) - 1)
+  last = substr(literal, length(literal), 1)
+  if (base == "b") flipped = digits (last == "0" ? "1" : "0")
+  else if (base == "h") flipped = digits substr("1032547698badcfe", index("0123456789abcdef", tolower(last)), 1)
+  else {
+    value = substr(literal, index(literal, "\047") + 2) + 0
+    flipped = substr(literal, 1, index(literal, "\047") + 1) (value % 2 ? value - 1 : value + 1)
+  }
+  return substr(text, 1, RSTART - 1) flipped substr(text, RSTART + RLENGTH)
+}
+
+function invert_condition(text,   at, depth, i, c, head, cond) {
+  at = index(text, "if (")
+  if (at > 0) {
+    depth = 0
+    for (i = at + 3; i <= length(text); i++) {
+      c = substr(text, i, 1)
+      if (c == "(") depth++
+      if (c == ")" && --depth == 0) break
+    }
+    cond = substr(text, at + 4, i - at - 4)
+    return substr(text, 1, at + 3) "!(" cond ")" substr(text, i)
+  }
+  at = index(text, " ? ")
+  head = substr(text, 1, at - 1)
+  match(head, /(<=|[^<>!=]=) /)
+  return substr(head, 1, RSTART + RLENGTH - 1) "!(" substr(head, RSTART + RLENGTH) ")" substr(text, at)
+}
+
+FNR == 1 { in_comment = 0 }
+
+{
+  text = trim($0)
+  if (in_comment) {
+    if (index(text, "*/")) in_comment = 0
+    next
+  }
+  if (substr(text, 1, 2) == "/*") {
+    if (!index(text, "*/")) in_comment = 1
+    next
+  }
+  code = text
+  if (index(code, "//")) code = trim(substr(code, 1, index(code, "//") - 1))
+  comment = substr(text, length(code) + 1)
+  if (code == "") next
+  if (code ~ /^(input|output|inout|wire|reg|integer|genvar|localparam|parameter|module|endmodule|function|endfunction|generate|endgenerate|always|initial|for|case|casez|endcase|begin|assert|`)([^a-zA-Z0-9_]|$)/) next
+
+  statement = code
+  sub(/^end /, "", statement)
+  sub(/^else /, "", statement)
+  if (statement ~ /^if \(!rst_n\)/) next
+  if (statement ~ /^if \(/) kind = "control"
+  else if (match(code, /(<=|[^<>!=]=) /)) {
+    target = substr(code, 1, RSTART)
+    sub(/^assign /, "", target)
+    kind = target ~ /(valid|vld|_en([^a-z]|$)|enable|kill|grant|gnt|sel|select|take|issued|ready|rdy|stall|live|busy|req|block|hold|clear|cancel|confirm|flush)/ ? "control" : "data"
+  } else next
+
+  count = 0
+  if (index(code, "==") && !index(code, "===")) { count++; name[count] = "eq-to-ne"; result[count] = swap_first(code, "==", "!=") }
+  if (index(code, "&")) { from = first_of(code, "&&", "&"); count++; name[count] = "and-to-or"; result[count] = swap_first(code, from, from == "&&" ? "||" : "|") }
+  if (index(code, "|")) { from = first_of(code, "||", "|"); count++; name[count] = "or-to-and"; result[count] = swap_first(code, from, from == "||" ? "&&" : "&") }
+  if (index(code, "~")) { count++; name[count] = "drop-not"; result[count] = swap_first(code, "~", "") }
+  if (match(code, /\+ ([0-9]+\047[dhb])?1([^0-9_\047]|$)/)) {
+    count++; name[count] = "plus-one-to-zero"
+    one = RSTART + index(substr(code, RSTART), "1") - 1
+    if (substr(code, RSTART, RLENGTH) ~ /\047/) one = RSTART + RLENGTH - 1 - (substr(code, RSTART + RLENGTH - 1, 1) != "1")
+    result[count] = substr(code, 1, one - 1) "0" substr(code, one + 1)
+  }
+  if (index(code, " < ")) { count++; name[count] = "lt-to-le"; result[count] = swap_first(code, " < ", " <= ") }
+  if (match(code, /[0-9]+\047[bdh][0-9a-fA-F_]+/)) { count++; name[count] = "flip-constant"; result[count] = flip_constant(code) }
+  if (statement ~ /^if \(/ || index(code, " ? ")) { count++; name[count] = "invert-condition"; result[count] = invert_condition(code) }
+  if (count == 0) next
+
+  pick = FNR % count + 1
+  printf "%s\t%s\t%d\t%s\t%s\t%s\n", kind, FILENAME, FNR, name[pick], text, result[pick] comment
+}
+'
+
+# Candidates are "kind<TAB>file<TAB>line<TAB>operator<TAB>old<TAB>new".
+candidates=$(awk "$fault_rules" $files)
+
+# drop lines the table already holds
+taken=$(awk -F'\t' '!/^#/ { print $2 "\t" $3 }' "$table")
+fresh=$(printf '%s\n' "$candidates" | awk -F'\t' -v taken="$taken" '
+  BEGIN { n = split(taken, rows, "\n"); for (i = 1; i <= n; i++) seen[rows[i]] = 1 }
+  NF >= 6 && !(($2 "\t" $3) in seen)')
+
+for kind in control data; do
+  next_id=$(awk -F'\t' '!/^#/ { sub(/^m/, "", $1); if ($1 + 0 > max) max = $1 + 0 } END { print max + 1 }' "$table")
+  have=$(awk -F'\t' -v kind="$kind" '!/^#/ && $8 == kind { n++ } END { print n + 0 }' "$table")
+  need=$((per_kind - have))
+  [ "$need" -gt 0 ] || continue
+  printf '%s\n' "$fresh" | awk -F'\t' -v kind="$kind" '$1 == kind' |
+    shuf --random-source=<(random_source) -n "$need" |
+    while IFS=$'\t' read -r _ file line operator old new; do
+      printf 'm%02d\t%s\t%s\t%s\t%s\t%s\t0\t%s\t%s\n' "$next_id" "$file" "$line" "$old" "$new" \
+        "$(test_for "$file")" "$kind" "$operator" >>"$table"
+      next_id=$((next_id + 1))
+    done
+done
+
+echo "$(grep -vc '^#' "$table") rows in $table"
