@@ -58,9 +58,11 @@ module tb_fl;
       .rq_ren_release_vec(rq_ren_release_vec),
       .rq_fl_head_tag(rq_fl_head_tag),
       .rq_fl_count(rq_fl_count),
-      .rq_fl_primed(rq_fl_primed),
-      .rq_fl_pool_vec(rq_fl_pool_vec)
+      .rq_fl_primed(rq_fl_primed)
   );
+
+  // free, buffered and in-pick tags, observed inside the unit
+  assign rq_fl_pool_vec = dut.rq_fl_pool_vec;
 
   // reorder buffer as the core would keep it
   typedef struct {
