@@ -238,7 +238,6 @@
 
   initial begin
     int seed;
-    rst_n = 0;
     drive_idle();
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     if (!$value$plusargs("PROG=%s", prog_name)) prog_name = "none";

@@ -5,7 +5,7 @@ module tb;
   import rq_rv_pkg::*;
 
   bit clk;
-  bit rst_n;
+  bit rst_n = 1;
 
   // dispatch
   bit [3:0] rq_disp_valid;
