@@ -12,7 +12,11 @@ module rq_tb_chk;
     $error("cycle %0d: %s", cycle, what);
   endfunction
 
-  // every tag 1..127 is free, mapped or held by an op in flight, and only one of them
+  // Every tag 1..127 is free, mapped or held by an op in flight, and only one of them.
+  // The bundle in RN2 has taken its tags and written the map but is not reported yet, so we
+  // allow two unknown tags per writer in it. Tags of ops killed by a mispredict get two cycles
+  // to reach the pool. The caller skips the first three cycles after a reset or flush, while
+  // the free list is rebuilt.
   task automatic check_tags(bit [127:0] pool, bit [32*7-1:0] map_q, int rn2_writers);
     int mapped_by[128];
     bit held[128];
