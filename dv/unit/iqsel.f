@@ -1,0 +1,9 @@
++incdir+rtl
++incdir+rtl/full
+rtl/rq_iq.v
+rtl/rq_iq_entry.v
+rtl/rq_sel.v
+rtl/rq_sel_age.v
+dv/checkers/rq_iq_chk.sv
+dv/checkers/rq_sel_chk.sv
+dv/unit/tb_iqsel.sv
