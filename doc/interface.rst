@@ -102,8 +102,10 @@ A bundle transfers in a cycle in which ``rq_disp_ready`` and
 
 Codes 6 and 7 are reserved and must not be sent. Every branch op takes
 checkpoint ``rq_disp_ckpt``, and the front end must give it a tag that is not
-live. A tag becomes live when its branch is renamed and stops being live when
-it is released (see Branch resolve). Ops younger than the branch, in the same
+live. A tag becomes live when its branch leaves RN2, the cycle before the
+branch's rename report, and stops being live when it is released (see Branch
+resolve). The front end must treat it as taken from the cycle the branch is
+dispatched. Ops younger than the branch, in the same
 bundle or later, carry its bit in their mask. A branch does not carry its own
 bit. An unconditional jump that cannot mispredict may be sent as an alu op.
 

@@ -52,9 +52,13 @@ Tag allocation
 
 ``rq_fl_head_tag`` is the four oldest tags of the tag buffer and
 ``rq_fl_count`` the number of tags in it, both registers.
-``rq_fl_primed`` is high when the buffer will hold at least four tags in the
-next cycle before any pop, and is used only to end the rebuild after a flush
-or reset. ``rq_ren_alloc_valid[i]`` is high for an RN1 slot that has a
+``rq_fl_primed`` is high when the buffer plus the tags that stage 2 pushes
+at the end of this cycle make at least four, ignoring this cycle's pops. It
+is used only to end the rebuild after a flush or reset. The pick takes two
+cycles: a tag that is free at the start of cycle c, and is among the four
+lowest, is in the buffer from c+2 and can appear on ``rq_fl_head_tag`` from
+then. ``rq_fl_pool_vec`` is an internal observation vector (free vector, tag
+buffer and both pick stages) read only by checkers and testbenches. ``rq_ren_alloc_valid[i]`` is high for an RN1 slot that has a
 destination and advances into RN2 unkilled in this cycle. It takes
 ``rq_fl_head_tag`` number k, where k counts the allocating slots below it, and
 ``rq_fl`` pops as many tags. ``rq_ren_alloc_tag`` and ``rq_ren_alloc_mask``
@@ -87,12 +91,14 @@ Tag buses
 ``rq_sel_wk_valid``, ``rq_sel_wk_tag`` and ``rq_sel_wk_vec`` are the eight
 buses in their effective cycle. Buses 0 to 3 come straight from the issue
 registers of ports 0 to 3 in the cycle the op is on its port, with the wake
-tag chosen at grant. Buses 4 and 5 come from the multiply and load delay
+tag chosen at grant, and are low when that tag is 0. Buses 4 and 5 come from the multiply and load delay
 lines, and buses 6 and 7 are the external inputs registered once. The vector
 is as carried, before this cycle's cancel and confirm.
 
 ``rq_sel_ewk_valid`` and ``rq_sel_ewk_tag`` (index 0 to 3 for buses 4 to 7)
-give the tag that will be effective in the next cycle. The queue compares
+give the tag that will be effective in the next cycle. An early valid may
+stay high in a cycle in which its delay line drops the op, so only the
+effective valid of the next cycle decides. The queue compares
 these one cycle early and keeps a registered match bit per source and bus. In
 the next cycle a match bit wakes the source only while ``rq_sel_wk_valid`` of
 its bus is still high, because a delay line can drop its broadcast on a cancel
@@ -150,7 +156,8 @@ Issue stage
 
 ``rq_sel_is_valid[p]`` and ``rq_sel_is_entry[p]`` name the entry whose op is
 on port ``p`` in this cycle. The queue reads its uncompared store by that
-index and drives ``rq_iq_is_*``. An entry freed at the grant still holds its
+index and drives ``rq_iq_is_*``. The mask read there already has every
+clear up to the previous cycle applied, including one in the grant cycle. An entry freed at the grant still holds its
 store contents here, because DS can write it again at the end of this cycle
 at the earliest. ``rq_sel_is_vec[p]`` is the op's vector, from which
 ``rq_rpl`` raises ``rq_iss_kill[p]`` in the next cycle when it meets the
