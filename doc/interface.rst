@@ -405,7 +405,8 @@ report, issue valid or kill about an op from before the flush appears after F.
 Events
 ------
 
-Every event output is a register that describes the previous cycle.
+Every event output is a register. ``rq_evt_renamed`` counts the reports
+given in the same cycle. Every other event describes the previous cycle.
 
 .. list-table::
    :header-rows: 1
@@ -460,6 +461,9 @@ When events meet
      - the op's mask loses ``t``; a later reuse of ``t`` does not touch it
    * - a correct resolve of ``t`` and an op on its port with ``t``
      - the unit clears ``t`` from the mask it took
+   * - a mispredict that kills an op on its port and a cancel it depends on
+     - the order is free: ``rq_iss_kill`` may or may not follow, and the unit
+       drops the op either way
    * - a port kill and a resolve of the killed branch
      - the unit gives no resolve; the block ignores one for a tag that is not
        live

@@ -43,9 +43,9 @@ module rq_tb_cmt (
     repeat (uids.size()) void'(rob.pop_front());
   endtask
 
+  // This cycle's commits stay on the port, because a flush applies them first.
   task automatic clear();
     rob = {};
-    cmt_valid = 0;
   endtask
 
 endmodule

@@ -337,12 +337,7 @@ module tb;
       transfers_at[since_reset] = 1;
     end
 
-    // triage switch: keep commits out of the flush cycle
-    if (rq_flush && $test$plusargs("NO_FLUSH_COMMIT")) begin
-      u_cmt.stop = 1;
-      u_cmt.decide(uids);
-      u_cmt.stop = 0;
-    end else u_cmt.decide(uids);
+    u_cmt.decide(uids);
     commit_checks(uids);
     u_ref.on_commit(uids);
 
