@@ -5,3 +5,4 @@ dv/checkers/rq_stq_chk.sv
 dv/checkers/rq_rpl_chk.sv
 dv/checkers/rq_iq_chk.sv
 dv/checkers/rq_sel_chk.sv
+dv/checkers/rq_ckpt_chk.sv
