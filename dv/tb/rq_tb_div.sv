@@ -11,13 +11,17 @@ module rq_tb_div (
     int issue_no;
     int due;
     bit [6:0] tag;
+    bit [15:0] mask;
+    bit dropped;
     longint unsigned value;
   } div_t;
 
   div_t pending[$];
 
-  task automatic accept(int uid, bit [6:0] tag, longint unsigned value);
+  task automatic accept(int uid, bit [6:0] tag, longint unsigned value, bit [15:0] mask);
     div_t d;
+    d.mask = mask;
+    d.dropped = 0;
     d.uid = uid;
     d.issue_no = ops[uid].live_issue;
     d.due = cycle + (ops[uid].p.div_latency < 2 ? 2 : ops[uid].p.div_latency);
@@ -33,7 +37,7 @@ module rq_tb_div (
     div_wb_valid = 0;
     div_wb_tag = 0;
     foreach (pending[i]) begin
-      if (!issue_alive(pending[i].uid, pending[i].issue_no)) continue;
+      if (pending[i].dropped || !issue_alive(pending[i].uid, pending[i].issue_no)) continue;
       if (uid < 0 && pending[i].due <= cycle) begin
         uid = pending[i].uid;
         div_wb_valid = pending[i].tag != 0;
@@ -44,6 +48,19 @@ module rq_tb_div (
       end else keep.push_back(pending[i]);
     end
     pending = keep;
+  endtask
+
+  task automatic resolve(int t, bit mispredict);
+    foreach (pending[i]) begin
+      if (pending[i].dropped || ops[pending[i].uid].live_issue != pending[i].issue_no) continue;
+      if (!mispredict) pending[i].mask[t] = 0;
+      else if (pending[i].mask[t]) pending[i].dropped = 1;
+      if (pending[i].dropped != ops[pending[i].uid].killed)
+        tb_error($sformatf("divider %s op %0d on checkpoint %0d, the model %s it",
+                           pending[i].dropped ? "drops" : "keeps", pending[i].uid, t,
+                           ops[pending[i].uid].killed ? "kills" : "keeps"));
+      pending[i].dropped = ops[pending[i].uid].killed;
+    end
   endtask
 
   task automatic clear();

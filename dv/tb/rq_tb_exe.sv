@@ -9,6 +9,7 @@ module rq_tb_exe #(
     input bit [6:0] iss_rs1_tag,
     input bit [6:0] iss_rs2_tag,
     input bit [63:0] iss_payload,
+    input bit [15:0] iss_mask,
     output bit iss_ready
 );
   import rq_tb_pkg::*;
@@ -22,12 +23,17 @@ module rq_tb_exe #(
     int complete_at;
     int resolve_at;
     bit [6:0] rd_tag;
+    bit [15:0] mask;
+    bit dropped;
     longint unsigned value;
     longint unsigned v1;
     longint unsigned v2;
   } job_t;
 
   int stall_pct = 0;
+  int resolve_max = 3;
+  bit hold_resolve = 0;
+  int force_uid = -1;
   job_t jobs[$];
   int last_uid = -1;
   int last_issue = 0;
@@ -84,6 +90,7 @@ module rq_tb_exe #(
     job.issue_no = ops[uid].live_issue;
     job.taken = cycle;
     job.rd_tag = iss_rd_tag;
+    job.mask = iss_mask;
     job.write_at = -1;
     job.resolve_at = -1;
     job.complete_at = cycle + 1;
@@ -91,7 +98,7 @@ module rq_tb_exe #(
       CLS_ALU, CLS_BRANCH: begin
         job.value = compute(uid, v1, v2);
         if (iss_rd_tag != 0) job.write_at = cycle;
-        if (ops[uid].p.cls == CLS_BRANCH) job.resolve_at = cycle + 1 + int'($urandom % 3);
+        if (ops[uid].p.cls == CLS_BRANCH) job.resolve_at = cycle + 1 + int'($urandom % resolve_max);
       end
       CLS_MUL: begin
         job.value = compute(uid, v1, v2);
@@ -121,12 +128,29 @@ module rq_tb_exe #(
     end
   endtask
 
-  // oldest branch whose resolve is due
+  function automatic bit job_alive(int j);
+    return !jobs[j].dropped && issue_alive(jobs[j].uid, jobs[j].issue_no);
+  endfunction
+
+  // oldest branch whose resolve is due, or the one the test asks for
   task automatic pick_resolve(output int uid);
     uid = -1;
+    if (force_uid >= 0) begin
+      foreach (jobs[j]) begin
+        if (jobs[j].uid == force_uid && jobs[j].resolve_at >= 0 && jobs[j].taken < cycle && job_alive(j)) begin
+          uid = force_uid;
+          jobs[j].resolve_at = -1;
+          force_uid = -1;
+          return;
+        end
+      end
+      tb_error($sformatf("forced resolve of op %0d, which is not waiting on port %0d", force_uid, PORT));
+      force_uid = -1;
+      return;
+    end
+    if (hold_resolve) return;
     foreach (jobs[j]) begin
-      if (jobs[j].resolve_at >= 0 && jobs[j].resolve_at <= cycle &&
-          issue_alive(jobs[j].uid, jobs[j].issue_no)) begin
+      if (jobs[j].resolve_at >= 0 && jobs[j].resolve_at <= cycle && job_alive(j)) begin
         uid = jobs[j].uid;
         jobs[j].resolve_at = -1;
         return;
@@ -138,7 +162,7 @@ module rq_tb_exe #(
   task automatic step();
     job_t keep[$];
     foreach (jobs[j]) begin
-      if (!issue_alive(jobs[j].uid, jobs[j].issue_no)) continue;
+      if (!job_alive(j)) continue;
 
       // values are checked once the op can no longer be replayed
       if (jobs[j].taken + 1 == cycle) spike_checks(jobs[j].uid, jobs[j].v1, jobs[j].v2);
@@ -150,6 +174,21 @@ module rq_tb_exe #(
         keep.push_back(jobs[j]);
     end
     jobs = keep;
+  endtask
+
+  // The unit applies a resolve to the masks it holds, the op taken this cycle included, and
+  // must agree with the reference model on which ops a mispredict kills.
+  task automatic resolve(int t, bit mispredict);
+    foreach (jobs[j]) begin
+      if (jobs[j].dropped || ops[jobs[j].uid].live_issue != jobs[j].issue_no) continue;
+      if (!mispredict) jobs[j].mask[t] = 0;
+      else if (jobs[j].mask[t]) jobs[j].dropped = 1;
+      if (jobs[j].dropped != ops[jobs[j].uid].killed)
+        tb_error($sformatf("port %0d unit %s op %0d on checkpoint %0d, the model %s it", PORT,
+                           jobs[j].dropped ? "drops" : "keeps", jobs[j].uid, t,
+                           ops[jobs[j].uid].killed ? "kills" : "keeps"));
+      jobs[j].dropped = ops[jobs[j].uid].killed;
+    end
   endtask
 
   task automatic clear();

@@ -24,6 +24,7 @@ module rq_tb_fe (
   int wrong_path_pct = 100;
   int reg_lo = 1;
   int reg_hi = 8;
+  int src_hi = 0;
   bit stop = 0;
   int prog_limit = -1;
 
@@ -39,6 +40,7 @@ module rq_tb_fe (
   bit [15:0] ckpt_mask[16];
   int ckpt_prog[16];
   bit wrong_mode;
+  prog_op_t wrong_script[$];
 
   // bundle on the dispatch port
   op_t held[$];
@@ -57,6 +59,11 @@ module rq_tb_fe (
     return 5'(rand_range(reg_lo, reg_hi));
   endfunction
 
+  // sources may also read registers that are never written
+  function automatic bit [4:0] rand_src();
+    return 5'(rand_range(reg_lo, src_hi > reg_hi ? src_hi : reg_hi));
+  endfunction
+
   // generated program op, before its value
   function automatic prog_op_t gen_random(int index);
     prog_op_t op;
@@ -72,8 +79,8 @@ module rq_tb_fe (
     else if (roll < branch_pct + 22) op.cls = CLS_MUL;
     else if (roll < branch_pct + 25) op.cls = CLS_DIV;
     else op.cls = CLS_ALU;
-    op.rs1 = chance(10) ? 5'd0 : rand_reg();
-    op.rs2 = (op.cls == CLS_LOAD || chance(30)) ? 5'd0 : rand_reg();
+    op.rs1 = chance(10) ? 5'd0 : rand_src();
+    op.rs2 = (op.cls == CLS_LOAD || chance(30)) ? 5'd0 : rand_src();
     op.rd = (op.cls == CLS_STORE || (op.cls == CLS_BRANCH && chance(70)) || chance(5)) ?
         5'd0 : rand_reg();
     op.mispredict = op.cls == CLS_BRANCH && chance(mispredict_pct);
@@ -146,6 +153,13 @@ module rq_tb_fe (
 
   function automatic prog_op_t gen_wrong();
     prog_op_t op;
+    if (wrong_script.size() != 0) begin
+      op = wrong_script.pop_front();
+      op.prog = -1;
+      op.mispredict = 0;
+      op.has_value = 0;
+      return op;
+    end
     op = gen_random(-1);
     op.prog = -1;
     op.rs1 = 5'(rand_range(0, 31));
@@ -178,8 +192,12 @@ module rq_tb_fe (
       if (wait_cycles > 0) wait_cycles--;
       else if (!chance(idle_pct)) begin
         for (int s = 0; s < slots; s++) begin
-          if (wrong_mode) pop = gen_wrong();
-          else begin
+          if (wrong_mode) begin
+            if (wrong_script.size() != 0 && wrong_script[0].delay > 0 &&
+                (s > 0 || cycle - last_transfer <= wrong_script[0].delay))
+              break;
+            pop = gen_wrong();
+          end else begin
             if (!prog_op_at(next_prog, pop)) break;
             if (pop.delay > 0 && (s > 0 || cycle - last_transfer <= pop.delay)) break;
           end
@@ -194,7 +212,9 @@ module rq_tb_fe (
           op.shadow_end = -1;
           if (pop.cls == CLS_BRANCH) begin
             t = free_ckpt();
+            if (pop.ckpt_fixed) t = ckpt_live[pop.ckpt_tag] ? -1 : int'(pop.ckpt_tag);
             if (t < 0) begin
+              if (wrong_mode) wrong_script.push_front(pop);
               next_uid--;
               break;
             end
@@ -259,6 +279,7 @@ module rq_tb_fe (
     end
     next_prog = ckpt_prog[t] + 1;
     wrong_mode = 0;
+    wrong_script = {};
     for (int b = 0; b < 16; b++) if (ckpt_live[b] && ckpt_mask[b][t]) ckpt_live[b] = 0;
     ckpt_live[t] = 0;
     held = {};
@@ -268,6 +289,7 @@ module rq_tb_fe (
   task automatic restart(int from_prog);
     next_prog = from_prog;
     wrong_mode = 0;
+    wrong_script = {};
     ckpt_live = '0;
     held = {};
     wait_cycles = 0;

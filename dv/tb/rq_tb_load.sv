@@ -16,6 +16,8 @@ module rq_tb_load (
     bit miss;
     bit cancelled;
     bit [6:0] tag;
+    bit [15:0] mask;
+    bit dropped;
     longint unsigned value;
   } load_t;
 
@@ -23,9 +25,10 @@ module rq_tb_load (
   int refill_max = 8;
   load_t loads[$];
 
-  task automatic accept(int uid, bit [6:0] tag, longint unsigned value);
+  task automatic accept(int uid, bit [6:0] tag, longint unsigned value, bit [15:0] mask);
     load_t l;
     l = '{default: 0};
+    l.mask = mask;
     l.uid = uid;
     l.issue_no = ops[uid].live_issue;
     l.taken = cycle;
@@ -45,7 +48,7 @@ module rq_tb_load (
     refill_valid = 0;
     refill_tag = 0;
     foreach (loads[i]) begin
-      if (!issue_alive(loads[i].uid, loads[i].issue_no)) continue;
+      if (loads[i].dropped || !issue_alive(loads[i].uid, loads[i].issue_no)) continue;
       if (loads[i].taken == cycle - 3 && loads[i].miss && !loads[i].cancelled) begin
         loads[i].cancelled = 1;
         loads[i].refill_at = cycle + refill_min + int'($urandom % (refill_max - refill_min + 1));
@@ -70,7 +73,7 @@ module rq_tb_load (
   task automatic step();
     load_t keep[$];
     foreach (loads[i]) begin
-      if (!issue_alive(loads[i].uid, loads[i].issue_no)) continue;
+      if (loads[i].dropped || !issue_alive(loads[i].uid, loads[i].issue_no)) continue;
       if (!loads[i].miss && loads[i].taken + 2 == cycle) begin
         regfile[loads[i].tag] = loads[i].value;
         regfile[0] = 0;
@@ -82,6 +85,19 @@ module rq_tb_load (
       keep.push_back(loads[i]);
     end
     loads = keep;
+  endtask
+
+  task automatic resolve(int t, bit mispredict);
+    foreach (loads[i]) begin
+      if (loads[i].dropped || ops[loads[i].uid].live_issue != loads[i].issue_no) continue;
+      if (!mispredict) loads[i].mask[t] = 0;
+      else if (loads[i].mask[t]) loads[i].dropped = 1;
+      if (loads[i].dropped != ops[loads[i].uid].killed)
+        tb_error($sformatf("load unit %s op %0d on checkpoint %0d, the model %s it",
+                           loads[i].dropped ? "drops" : "keeps", loads[i].uid, t,
+                           ops[loads[i].uid].killed ? "kills" : "keeps"));
+      loads[i].dropped = ops[loads[i].uid].killed;
+    end
   endtask
 
   task automatic clear();

@@ -30,6 +30,11 @@ module rq_tb_ref;
   longint issued;
   longint killed_issues;
   longint committed;
+  longint spec_issues;
+  longint spec_confirmed;
+  longint spec_replayed;
+  longint spec_killed;
+  longint port_kills;
 
   function automatic void fail(string what);
     errors++;
@@ -49,6 +54,7 @@ module rq_tb_ref;
     for (int t = 0; t < 128; t++) live[t] = t > 96;
     for (int t = 0; t < 16; t++) ckpt_owner[t] = -1;
     for (int p = 0; p < 6; p++) begin
+      if (on_port[p] >= 0 && ops.exists(on_port[p]) && ops[on_port[p]].spec.size() != 0) spec_killed++;
       expect_kill[p] = 0;
       on_port[p] = -1;
     end
@@ -144,6 +150,8 @@ module rq_tb_ref;
     if (rs1_tag != ops[uid].src_tag[0]) fail($sformatf("%s rs1 tag %0d, expected %0d", who, rs1_tag, ops[uid].src_tag[0]));
     if (rs2_tag != ops[uid].src_tag[1]) fail($sformatf("%s rs2 tag %0d, expected %0d", who, rs2_tag, ops[uid].src_tag[1]));
     if (mask != ops[uid].mask) fail($sformatf("%s mask %h, expected %h", who, mask, ops[uid].mask));
+    for (int t = 0; t < 16; t++)
+      if (mask[t] && ckpt_owner[t] < 0) fail($sformatf("%s mask holds checkpoint %0d, which is not live", who, t));
     if (ops[uid].p.cls == CLS_BRANCH && ckpt != ops[uid].ckpt) fail($sformatf("%s ckpt %0d, expected %0d", who, ckpt, ops[uid].ckpt));
     if (cycle < ops[uid].disp + 4) fail($sformatf("%s issued %0d cycles after dispatch", who, cycle - ops[uid].disp));
     for (int k = 0; k < 2; k++) begin
@@ -168,6 +176,8 @@ module rq_tb_ref;
       end
     end
 
+    if (ops[uid].spec.size() != 0) spec_issues++;
+    ops[uid].port_killed = 0;
     ops[uid].issues++;
     ops[uid].live_issue = ops[uid].issues;
     ops[uid].issue_cycle = cycle;
@@ -186,8 +196,25 @@ module rq_tb_ref;
   endtask
 
   // kills of this cycle against what last cycle's cancel implied
+  // Every issue that sat in a load shadow ends confirmed, replayed or killed by a mispredict.
   task automatic check_kills(bit [5:0] kill);
     for (int p = 0; p < 6; p++) begin
+      int uid;
+      uid = on_port[p];
+      if (uid >= 0 && ops[uid].spec.size() != 0) begin
+        if (ops[uid].killed) spec_killed++;
+        else if (kill[p]) spec_replayed++;
+        else begin
+          spec_confirmed++;
+          foreach (ops[uid].spec[i])
+            if (ops[ops[uid].spec[i]].effective < 0 && !ops[ops[uid].spec[i]].killed)
+              fail($sformatf("op %0d kept without a kill after its load %0d was cancelled", uid, ops[uid].spec[i]));
+        end
+      end
+      if (uid >= 0 && kill[p] && !ops[uid].killed) begin
+        ops[uid].port_killed = 1;
+        port_kills++;
+      end
       if (expect_kill[p] == 0 && kill[p]) fail($sformatf("unexpected kill on port %0d", p));
       if (expect_kill[p] == 1 && !kill[p]) fail($sformatf("missing kill on port %0d", p));
       if (kill[p]) killed_issues++;
@@ -210,6 +237,7 @@ module rq_tb_ref;
     foreach (uids[s]) begin
       int uid;
       uid = uids[s];
+      if (ops[uid].port_killed) fail($sformatf("op %0d commits after a port kill without issuing again", uid));
       if (ops[uid].p.rd != 0) begin
         if (!live[ops[uid].old_tag]) fail($sformatf("commit of op %0d frees tag %0d, which is not live", uid, ops[uid].old_tag));
         live[ops[uid].old_tag] = 0;
@@ -222,6 +250,13 @@ module rq_tb_ref;
       committed++;
     end
   endtask
+
+  function automatic int live_ckpts();
+    int n;
+    n = 0;
+    for (int t = 0; t < 16; t++) n += ckpt_owner[t] >= 0;
+    return n;
+  endfunction
 
   // returns 1 when the resolve takes effect
   function automatic bit is_live_ckpt(int t);

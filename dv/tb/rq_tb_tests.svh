@@ -17,8 +17,8 @@
     repeat (4) tick();
   endtask
 
-  task automatic add_op(bit [2:0] cls, bit [4:0] rd, bit [4:0] rs1, bit [4:0] rs2, int delay = 0,
-                        int div_latency = 2, bit miss = 0);
+  function automatic prog_op_t make_op(bit [2:0] cls, bit [4:0] rd, bit [4:0] rs1, bit [4:0] rs2,
+                                       int delay = 0, int div_latency = 2, bit miss = 0);
     prog_op_t op;
     op = '{default: 0};
     op.trace = -1;
@@ -29,8 +29,102 @@
     op.delay = delay;
     op.div_latency = div_latency;
     op.miss = miss;
-    u_fe.append(op);
+    return op;
+  endfunction
+
+  task automatic add_op(bit [2:0] cls, bit [4:0] rd, bit [4:0] rs1, bit [4:0] rs2, int delay = 0,
+                        int div_latency = 2, bit miss = 0);
+    u_fe.append(make_op(cls, rd, rs1, rs2, delay, div_latency, miss));
   endtask
+
+  // a branch with its checkpoint tag chosen by the test (tag -1 leaves it to the front end)
+  function automatic prog_op_t make_branch(bit [4:0] rs1, bit mispredict, int tag = -1, int delay = 0);
+    prog_op_t op;
+    op = make_op(CLS_BRANCH, 5'd0, rs1, 5'd0, delay);
+    op.mispredict = mispredict;
+    op.ckpt_fixed = tag >= 0;
+    op.ckpt_tag = 4'(tag);
+    return op;
+  endfunction
+
+  // returns the program index of the branch
+  function automatic int add_branch(bit [4:0] rs1, bit mispredict, int tag = -1, int delay = 0);
+    u_fe.append(make_branch(rs1, mispredict, tag, delay));
+    return u_fe.prog.size() - 1;
+  endfunction
+
+  function automatic int last_index();
+    return u_fe.prog.size() - 1;
+  endfunction
+
+  function automatic int uid_of(int index);
+    return uid_of_prog.exists(index) ? uid_of_prog[index] : -1;
+  endfunction
+
+  task automatic wait_dispatch(int index, int limit = 2000);
+    int start;
+    start = cycle;
+    while (uid_of(index) < 0) begin
+      if (cycle - start > limit) begin
+        fail($sformatf("program op %0d not dispatched after %0d cycles", index, limit));
+        return;
+      end
+      tick();
+    end
+  endtask
+
+  // until the op has been on its port, in an earlier cycle, and not killed there
+  task automatic wait_issue(int index, int limit = 2000);
+    int start;
+    int uid;
+    start = cycle;
+    wait_dispatch(index, limit);
+    uid = uid_of(index);
+    while (uid >= 0 && !(ops[uid].live_issue > 0 && ops[uid].issue_cycle < cycle)) begin
+      if (cycle - start > limit) begin
+        fail($sformatf("program op %0d not issued after %0d cycles", index, limit));
+        return;
+      end
+      tick();
+    end
+  endtask
+
+  // run until the front end has sent the whole script and every op has committed
+  task automatic finish_script(int limit = 20000);
+    int start;
+    start = cycle;
+    u_fe.stop = 0;
+    while (last_commit_prog + 1 < u_fe.prog.size()) begin
+      if (cycle - start > limit) begin
+        fail($sformatf("script stuck at program op %0d of %0d", last_commit_prog + 1, u_fe.prog.size()));
+        return;
+      end
+      tick();
+    end
+  endtask
+
+  task automatic set_stall_all(int pct);
+    u_exe0.stall_pct = pct;
+    u_exe1.stall_pct = pct;
+    u_exe2.stall_pct = pct;
+    u_exe3.stall_pct = pct;
+    u_exe4.stall_pct = pct;
+    u_exe5.stall_pct = pct;
+  endtask
+
+  function automatic int free_tags();
+    return $countones(dut.u_fl.rq_fl_pool_vec);
+  endfunction
+
+  function automatic bit spec_on_port();
+    for (int p = 0; p < 6; p++)
+      if (u_ref.on_port[p] >= 0 && ops[u_ref.on_port[p]].spec.size() != 0) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit [4:0] rand_reg(int lo, int hi);
+    return 5'(lo + int'($urandom % (hi - lo + 1)));
+  endfunction
 
   function automatic int prog_issue(int index);
     return issue_of_prog.exists(index) ? issue_of_prog[index] : -1;
@@ -291,12 +385,32 @@
       end
       "flush_basic": test_random_like(5000, 250);
       "spike_prog": test_spike_prog();
+      "mispredict": test_mispredict();
+      "mispredict_cancel": test_mispredict_cancel();
+      "flush_low_free": test_flush_low_free();
+      "flush_full_buffer": test_flush_full_buffer();
+      "ckpt_reuse": test_ckpt_reuse();
+      "resolve_reuse": test_resolve_reuse();
+      "ldmiss_deps": test_ldmiss_deps();
+      "replay_b2b": test_replay_b2b();
+      "ckpt_rn2_kill": test_ckpt_rn2_kill();
+      "resolve_on_port": test_resolve_on_port();
+      "reset_spec": test_reset_spec();
+      "wide_burst": test_wide_burst();
+      "split_wide_ready": test_split_wide_ready(6000);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     $display("MEASURE stall_region_r5 %0d", stall_region[0]);
     $display("MEASURE stall_region_r6 %0d", stall_region[1]);
     $display("MEASURE stall_region_r7 %0d", stall_region[2]);
     $display("MEASURE tag_checks %0d", u_chk.tag_checks);
+    $display("MEASURE mispredicts %0d", mispredicts);
+    $display("MEASURE cancels %0d", cancels);
+    $display("MEASURE live_ckpt_max %0d", live_ckpt_max);
+    $display("MEASURE spec_issues %0d confirmed %0d replayed %0d killed %0d", u_ref.spec_issues,
+             u_ref.spec_confirmed, u_ref.spec_replayed, u_ref.spec_killed);
+    if (u_ref.spec_issues != u_ref.spec_confirmed + u_ref.spec_replayed + u_ref.spec_killed)
+      fail("a speculative issue was neither confirmed, replayed nor killed");
     $display("MEASURE committed %0d", u_ref.committed);
     errors += u_ref.errors + u_chk.errors + tb_errors;
     if (errors != 0) $fatal(1, "TEST %s FAIL with %0d errors", test_name, errors);

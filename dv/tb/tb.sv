@@ -124,12 +124,12 @@ module tb;
       .disp_payload(rq_disp_payload)
   );
 
-  rq_tb_exe #(.PORT(0)) u_exe0 (.clk(clk), .iss_valid(rq_iss_valid[0]), .iss_kill(rq_iss_kill[0]), .iss_rd_tag(rq_iss_rd_tag[0*7+:7]), .iss_rs1_tag(rq_iss_rs1_tag[0*7+:7]), .iss_rs2_tag(rq_iss_rs2_tag[0*7+:7]), .iss_payload(rq_iss_payload[0*64+:64]), .iss_ready(rq_iss_ready[0]));
-  rq_tb_exe #(.PORT(1)) u_exe1 (.clk(clk), .iss_valid(rq_iss_valid[1]), .iss_kill(rq_iss_kill[1]), .iss_rd_tag(rq_iss_rd_tag[1*7+:7]), .iss_rs1_tag(rq_iss_rs1_tag[1*7+:7]), .iss_rs2_tag(rq_iss_rs2_tag[1*7+:7]), .iss_payload(rq_iss_payload[1*64+:64]), .iss_ready(rq_iss_ready[1]));
-  rq_tb_exe #(.PORT(2)) u_exe2 (.clk(clk), .iss_valid(rq_iss_valid[2]), .iss_kill(rq_iss_kill[2]), .iss_rd_tag(rq_iss_rd_tag[2*7+:7]), .iss_rs1_tag(rq_iss_rs1_tag[2*7+:7]), .iss_rs2_tag(rq_iss_rs2_tag[2*7+:7]), .iss_payload(rq_iss_payload[2*64+:64]), .iss_ready(rq_iss_ready[2]));
-  rq_tb_exe #(.PORT(3)) u_exe3 (.clk(clk), .iss_valid(rq_iss_valid[3]), .iss_kill(rq_iss_kill[3]), .iss_rd_tag(rq_iss_rd_tag[3*7+:7]), .iss_rs1_tag(rq_iss_rs1_tag[3*7+:7]), .iss_rs2_tag(rq_iss_rs2_tag[3*7+:7]), .iss_payload(rq_iss_payload[3*64+:64]), .iss_ready(rq_iss_ready[3]));
-  rq_tb_exe #(.PORT(4)) u_exe4 (.clk(clk), .iss_valid(rq_iss_valid[4]), .iss_kill(rq_iss_kill[4]), .iss_rd_tag(rq_iss_rd_tag[4*7+:7]), .iss_rs1_tag(rq_iss_rs1_tag[4*7+:7]), .iss_rs2_tag(rq_iss_rs2_tag[4*7+:7]), .iss_payload(rq_iss_payload[4*64+:64]), .iss_ready(rq_iss_ready[4]));
-  rq_tb_exe #(.PORT(5)) u_exe5 (.clk(clk), .iss_valid(rq_iss_valid[5]), .iss_kill(rq_iss_kill[5]), .iss_rd_tag(rq_iss_rd_tag[5*7+:7]), .iss_rs1_tag(rq_iss_rs1_tag[5*7+:7]), .iss_rs2_tag(rq_iss_rs2_tag[5*7+:7]), .iss_payload(rq_iss_payload[5*64+:64]), .iss_ready(rq_iss_ready[5]));
+  rq_tb_exe #(.PORT(0)) u_exe0 (.clk(clk), .iss_valid(rq_iss_valid[0]), .iss_kill(rq_iss_kill[0]), .iss_rd_tag(rq_iss_rd_tag[0*7+:7]), .iss_rs1_tag(rq_iss_rs1_tag[0*7+:7]), .iss_rs2_tag(rq_iss_rs2_tag[0*7+:7]), .iss_payload(rq_iss_payload[0*64+:64]), .iss_mask(rq_iss_mask[0*16+:16]), .iss_ready(rq_iss_ready[0]));
+  rq_tb_exe #(.PORT(1)) u_exe1 (.clk(clk), .iss_valid(rq_iss_valid[1]), .iss_kill(rq_iss_kill[1]), .iss_rd_tag(rq_iss_rd_tag[1*7+:7]), .iss_rs1_tag(rq_iss_rs1_tag[1*7+:7]), .iss_rs2_tag(rq_iss_rs2_tag[1*7+:7]), .iss_payload(rq_iss_payload[1*64+:64]), .iss_mask(rq_iss_mask[1*16+:16]), .iss_ready(rq_iss_ready[1]));
+  rq_tb_exe #(.PORT(2)) u_exe2 (.clk(clk), .iss_valid(rq_iss_valid[2]), .iss_kill(rq_iss_kill[2]), .iss_rd_tag(rq_iss_rd_tag[2*7+:7]), .iss_rs1_tag(rq_iss_rs1_tag[2*7+:7]), .iss_rs2_tag(rq_iss_rs2_tag[2*7+:7]), .iss_payload(rq_iss_payload[2*64+:64]), .iss_mask(rq_iss_mask[2*16+:16]), .iss_ready(rq_iss_ready[2]));
+  rq_tb_exe #(.PORT(3)) u_exe3 (.clk(clk), .iss_valid(rq_iss_valid[3]), .iss_kill(rq_iss_kill[3]), .iss_rd_tag(rq_iss_rd_tag[3*7+:7]), .iss_rs1_tag(rq_iss_rs1_tag[3*7+:7]), .iss_rs2_tag(rq_iss_rs2_tag[3*7+:7]), .iss_payload(rq_iss_payload[3*64+:64]), .iss_mask(rq_iss_mask[3*16+:16]), .iss_ready(rq_iss_ready[3]));
+  rq_tb_exe #(.PORT(4)) u_exe4 (.clk(clk), .iss_valid(rq_iss_valid[4]), .iss_kill(rq_iss_kill[4]), .iss_rd_tag(rq_iss_rd_tag[4*7+:7]), .iss_rs1_tag(rq_iss_rs1_tag[4*7+:7]), .iss_rs2_tag(rq_iss_rs2_tag[4*7+:7]), .iss_payload(rq_iss_payload[4*64+:64]), .iss_mask(rq_iss_mask[4*16+:16]), .iss_ready(rq_iss_ready[4]));
+  rq_tb_exe #(.PORT(5)) u_exe5 (.clk(clk), .iss_valid(rq_iss_valid[5]), .iss_kill(rq_iss_kill[5]), .iss_rd_tag(rq_iss_rd_tag[5*7+:7]), .iss_rs1_tag(rq_iss_rs1_tag[5*7+:7]), .iss_rs2_tag(rq_iss_rs2_tag[5*7+:7]), .iss_payload(rq_iss_payload[5*64+:64]), .iss_mask(rq_iss_mask[5*16+:16]), .iss_ready(rq_iss_ready[5]));
 
   rq_tb_div u_div (
       .clk(clk),
@@ -185,6 +185,17 @@ module tb;
   longint window_renamed;
   longint window_issued;
   bit measuring;
+  longint mispredicts;
+  longint cancels;
+  longint mispredict_with_cancel;
+  int live_ckpt_max;
+
+  // a test may resolve a held branch in the cycle another op is on its port
+  int trigger_uid = -1;
+  int trigger_branch = -1;
+  int trigger_cycle = -1;
+  int uid_of_prog[int];
+  int transfer_uids[$];
 
   function automatic void fail(string what);
     errors++;
@@ -324,33 +335,69 @@ module tb;
     rq_flush = flush_req;
     flush_req = 0;
     resolve_uid = -1;
+    if (trigger_branch >= 0 && !rq_flush) begin
+      bit hit;
+      hit = 0;
+      for (int p = 0; p < 6; p++) if (trigger_uid >= 0 && u_ref.on_port[p] == trigger_uid) hit = 1;
+      if (trigger_cycle == cycle) hit = 1;
+      if (hit) begin
+        u_exe2.force_uid = trigger_branch;
+        trigger_branch = -1;
+        trigger_uid = -1;
+        trigger_cycle = -1;
+      end
+    end
     if (!rq_flush) u_exe2.pick_resolve(resolve_uid);
+    if (resolve_uid >= 0 && !(ops[resolve_uid].live_issue > 0 && ops[resolve_uid].issue_cycle < cycle && !ops[resolve_uid].killed))
+      fail($sformatf("branch op %0d resolves without a live issue before this cycle", resolve_uid));
     rq_br_valid = resolve_uid >= 0;
     rq_br_mispredict = resolve_uid >= 0 && ops[resolve_uid].p.mispredict && !ops[resolve_uid].wrong;
     rq_br_tag = resolve_uid >= 0 ? ops[resolve_uid].ckpt : 4'd0;
     mispredict_effect = rq_br_valid && rq_br_mispredict && u_ref.is_live_ckpt(rq_br_tag);
 
     u_fe.decide();
+    uids = {};
     if (rq_disp_ready && rq_disp_valid[0]) begin
       u_fe.transferred(uids);
       u_ref.on_transfer(uids);
       transfers_at[since_reset] = 1;
+      foreach (uids[i]) if (!ops[uids[i]].wrong) uid_of_prog[ops[uids[i]].p.prog] = uids[i];
     end
+    transfer_uids = uids;
 
     u_cmt.decide(uids);
     commit_checks(uids);
     u_ref.on_commit(uids);
 
     if (rq_br_valid) begin
+      bit effect;
+      effect = u_ref.is_live_ckpt(rq_br_tag);
       u_ref.on_resolve(rq_br_tag, rq_br_mispredict);
       u_fe.resolve(rq_br_tag, rq_br_mispredict);
+      if (effect) begin
+        u_exe0.resolve(rq_br_tag, rq_br_mispredict);
+        u_exe1.resolve(rq_br_tag, rq_br_mispredict);
+        u_exe2.resolve(rq_br_tag, rq_br_mispredict);
+        u_exe3.resolve(rq_br_tag, rq_br_mispredict);
+        u_exe4.resolve(rq_br_tag, rq_br_mispredict);
+        u_exe5.resolve(rq_br_tag, rq_br_mispredict);
+        u_div.resolve(rq_br_tag, rq_br_mispredict);
+        u_load.resolve(rq_br_tag, rq_br_mispredict);
+      end
     end
+    if (u_ref.live_ckpts() > live_ckpt_max) live_ckpt_max = u_ref.live_ckpts();
 
     u_load.decide(cancel_uid, refill_uid);
     if (cancel_uid >= 0) u_ref.on_cancel(cancel_uid);
+    if (cancel_uid >= 0) cancels++;
+    if (mispredict_effect) mispredicts++;
+    if (cancel_uid >= 0 && mispredict_effect) mispredict_with_cancel++;
     if (refill_uid >= 0) u_ref.on_wakeup(refill_uid);
+    if (refill_uid >= 0 && ops[refill_uid].killed) fail($sformatf("refill of killed load %0d", refill_uid));
     u_div.decide(div_uid);
     if (div_uid >= 0) u_ref.on_wakeup(div_uid);
+    if (div_uid >= 0 && (ops[div_uid].killed || ops[div_uid].live_issue <= 0))
+      fail($sformatf("broadcast of killed divide %0d", div_uid));
     u_ref.after_resolve();
 
     u_exe0.step();
@@ -404,10 +451,10 @@ module tb;
     note_issue(uid);
     u_exe3.take(uid);
     note_issue(uid);
-    if (uid >= 0 && ops[uid].p.cls == CLS_DIV) u_div.accept(uid, u_exe3.last_tag, u_exe3.last_value);
+    if (uid >= 0 && ops[uid].p.cls == CLS_DIV) u_div.accept(uid, u_exe3.last_tag, u_exe3.last_value, rq_iss_mask[3*16+:16]);
     u_exe4.take(uid);
     note_issue(uid);
-    if (uid >= 0) u_load.accept(uid, u_exe4.last_tag, u_exe4.last_value);
+    if (uid >= 0) u_load.accept(uid, u_exe4.last_tag, u_exe4.last_value, rq_iss_mask[4*16+:16]);
     u_exe5.take(uid);
     note_issue(uid);
   endtask
@@ -460,6 +507,7 @@ module tb;
     if (cycle == last_flush + 3 && !rq_disp_ready) fail("dispatch ready low three cycles after a flush");
   endtask
 
+  `include "rq_tb_recover.svh"
   `include "rq_tb_tests.svh"
 
 endmodule
