@@ -43,7 +43,7 @@ PNR_DIR := build/pnr
 include tools/tools.mk
 -include dv/tests/progs.mk
 
-.PHONY: all test unit lint elab synth pnr mutants mutants-ci progs clean FORCE
+.PHONY: all test unit compare lint elab synth pnr mutants mutants-ci progs clean FORCE
 .DELETE_ON_ERROR:
 
 all: lint test unit elab
@@ -106,6 +106,37 @@ unit:
 	@rm -f $(foreach unit,$(UNITS),$(TEST_DIR)/unit.$(unit).result)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach unit,$(UNITS),$(TEST_DIR)/unit.$(unit).result) || true
 	$(call summarize,$(addprefix unit.,$(UNITS)))
+
+# Every program in both builds with the same seed. The split build fails the
+# comparison when it needs more than COMPARE_LIMIT percent more cycles.
+COMPARE_SEED ?= 1
+COMPARE_LIMIT ?= 3
+COMPARE_RUNS = $(foreach build,full split,$(foreach prog,$(PROGS),$(build).spike_prog.$(COMPARE_SEED).$(prog)))
+
+compare:
+	@$(MAKE) --no-print-directory progs PROGS="$(PROGS)" || echo "program build failed"
+	@rm -f $(foreach run,$(COMPARE_RUNS),$(TEST_DIR)/$(run).result)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach run,$(COMPARE_RUNS),$(TEST_DIR)/$(run).result) || true
+	@status=0; \
+	printf '%-8s %8s %8s %8s %8s %8s %8s\n' program full split diff% stall_r5 stall_r6 stall_r7; \
+	for prog in $(PROGS); do \
+		full=$(TEST_DIR)/full.spike_prog.$(COMPARE_SEED).$$prog; \
+		split=$(TEST_DIR)/split.spike_prog.$(COMPARE_SEED).$$prog; \
+		if ! grep -qs '^PASS ' $$full.result || ! grep -qs '^PASS ' $$split.result; then \
+			echo "$$prog: a run did not pass (logs $$full.log, $$split.log)"; status=1; continue; \
+		fi; \
+		awk -v prog=$$prog -v limit=$(COMPARE_LIMIT) \
+			'FNR == 1 { file++ } \
+			$$1 == "MEASURE" && $$2 == "spike_cycles_" prog { cycles[file] = $$3 } \
+			file == 2 && $$1 == "MEASURE" && $$2 ~ /^stall_region_r[567]$$/ { stall[substr($$2, 15)] = $$3 } \
+			END { if (!(1 in cycles) || !(2 in cycles)) { print prog ": no cycle count"; exit 1 } \
+				diff = 100.0 * (cycles[2] - cycles[1]) / cycles[1]; \
+				printf "%-8s %8d %8d %8.2f %8d %8d %8d\n", prog, cycles[1], cycles[2], diff, stall[5], stall[6], stall[7]; \
+				if (diff > limit) { print prog ": split build over the limit"; exit 1 } }' \
+			$$full.log $$split.log || status=1; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "compare passed"; else echo "compare failed"; fi; \
+	exit $$status
 
 ifeq ($(wildcard dv/tests/progs.mk),)
 progs:
