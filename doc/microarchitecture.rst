@@ -82,7 +82,8 @@ yet reduced by this cycle's kill. ``rq_bsy_rn2_rdy`` and ``rq_bsy_rn2_vec``
 are the busy read of those eight tags with this cycle's buses, cancel and
 confirm applied. Tag 0 reads ready with an empty vector. ``rq_stq_take`` is
 high when DS takes the RN2 bundle at the end of the cycle, because DS is
-empty or everything in it is placed or killed in this cycle. RN2 advances
+empty or everything in it is placed in this cycle. It ignores the kill, so a
+killed op that found no room holds DS for one more cycle. RN2 advances
 exactly when it is high.
 
 Tag buses
@@ -111,8 +112,9 @@ Queue write
 ``rq_stq_wr_valid[i]`` writes slot ``i`` into entry ``rq_stq_wr_entry[i]`` at
 the end of the cycle. Slots are in age order and younger than every op already
 in the queue. Source readiness and vectors are as they stand after this
-cycle's snoop. Masks have this cycle's clear removed and killed ops are not
-written. ``rq_iq_free_vec`` is the set of free entries at the start of the
+cycle's snoop. Masks have this cycle's clear removed. The write enables ignore this
+cycle's kill and flush, so a killed op is written too, and the queue stores
+its entry as invalid. ``rq_iq_free_vec`` is the set of free entries at the start of the
 cycle, and ``rq_iq_port_cnt`` the number of unissued entries bound to each
 port, both from registers.
 

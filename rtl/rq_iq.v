@@ -138,6 +138,7 @@ module rq_iq #(
   wire [NUM_SRC*RQ_SLOTS*RQ_TAG_W-1:0] rq_iq_slot_cam;
   wire [RQ_SLOTS*STORE_W-1:0] rq_iq_slot_store;
   wire [RQ_SLOTS*NUM_ENTRIES-1:0] rq_iq_slot_dec;
+  wire [RQ_SLOTS-1:0] rq_iq_slot_killed;
 
   generate
     for (k = 0; k < RQ_SLOTS; k = k + 1) begin : g_slot
@@ -146,6 +147,9 @@ module rq_iq #(
 
       assign rq_iq_slot_dec[k*NUM_ENTRIES+:NUM_ENTRIES] =
           {{(NUM_ENTRIES - 1) {1'b0}}, rq_stq_wr_valid[k]} << rq_stq_wr_entry[k*ENTRY_W+:ENTRY_W];
+
+      // DS writes killed ops too, and they land as invalid entries
+      assign rq_iq_slot_killed[k] = |(rq_stq_wr_mask[k*RQ_NUM_CKPT+:RQ_NUM_CKPT] & rq_ren_kill_vec);
 
       assign rq_iq_slot_wake[k*RQ_TAG_W+:RQ_TAG_W] =
           wakes ? rq_stq_wr_dst_tag[k*RQ_TAG_W+:RQ_TAG_W] : {RQ_TAG_W{1'b0}};
@@ -269,6 +273,7 @@ module rq_iq #(
               .rq_iq_early_ok(early_ok),
               .rq_iq_early_tag(early_tag),
               .rq_iq_wr_en(|wr_hit),
+              .rq_iq_wr_kill(|(wr_hit & rq_iq_slot_killed)),
               .rq_iq_wr_port(wr_port),
               .rq_iq_wr_wake_tag(wr_wake),
               .rq_iq_wr_cam(wr_cam),

@@ -21,6 +21,7 @@ module rq_iq_entry #(
     rq_iq_early_ok,
     rq_iq_early_tag,
     rq_iq_wr_en,
+    rq_iq_wr_kill,
     rq_iq_wr_port,
     rq_iq_wr_wake_tag,
     rq_iq_wr_cam,
@@ -65,6 +66,7 @@ module rq_iq_entry #(
 
   // write from DS
   input wire rq_iq_wr_en;
+  input wire rq_iq_wr_kill;
   input wire [RQ_PORT_W-1:0] rq_iq_wr_port;
   input wire [RQ_TAG_W-1:0] rq_iq_wr_wake_tag;
   input wire [NUM_SRC*CAM_W-1:0] rq_iq_wr_cam;
@@ -193,10 +195,12 @@ module rq_iq_entry #(
   assign rq_iq_block = rq_iq_killed | (|(rq_iq_vec & rq_rpl_cancel_vec)) | rq_flush;
 
   // hold, free and re-arm
+  // Take and kill arrive late, so they enter the valid update last.
   wire rq_iq_rearm = |rq_iq_src_lost;
   wire rq_iq_issued_now = (rq_iq_issued_q | rq_sel_take) & ~rq_iq_rearm;
-  wire rq_iq_vec_empty = ~|rq_iq_src_vec_d;
-  wire rq_iq_done = rq_iq_issued_now & rq_iq_vec_empty;
+  wire rq_iq_vec_empty = ~|(rq_iq_src_vec_now & ~{NUM_SRC{rq_rpl_confirm_vec}});
+  wire rq_iq_can_free = rq_iq_vec_empty & ~rq_iq_rearm;
+  wire rq_iq_done = (rq_iq_issued_q | rq_sel_take) & rq_iq_can_free;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -206,7 +210,7 @@ module rq_iq_entry #(
       if (rq_flush) begin
         rq_iq_valid_q <= 1'b0;
       end else if (rq_iq_wr_en) begin
-        rq_iq_valid_q <= 1'b1;
+        rq_iq_valid_q <= ~rq_iq_wr_kill;
       end else if (rq_iq_killed | rq_iq_done) begin
         rq_iq_valid_q <= 1'b0;
       end

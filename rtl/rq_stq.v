@@ -370,13 +370,16 @@ module rq_stq (
   end
 
   // write, take and stall
-  wire [RQ_SLOTS-1:0] rq_stq_done_ds = ~rq_stq_valid_q | rq_stq_killed_ds | rq_stq_placed_ds;
+  // Write enables and take ignore this cycle's kill and flush, which arrive late
+  // from the resolve inputs. The queue writes a killed op's entry as invalid, and
+  // a killed op that found no room leaves DS at the end of the cycle.
+  wire [RQ_SLOTS-1:0] rq_stq_done_ds = ~rq_stq_valid_q | rq_stq_placed_ds;
   wire [RQ_SLOTS-1:0] rq_stq_stuck_ds = rq_stq_valid_q & ~rq_stq_killed_ds & ~rq_stq_placed_ds;
 
   assign rq_stq_take = &rq_stq_done_ds;
 
   always @* begin
-    rq_stq_wr_valid = rq_stq_valid_q & ~rq_stq_killed_ds & rq_stq_placed_ds & {RQ_SLOTS{~rq_flush}};
+    rq_stq_wr_valid = rq_stq_valid_q & rq_stq_placed_ds;
   end
 
   reg [RQ_NUM_REGIONS-1:0] rq_stq_stall_region;

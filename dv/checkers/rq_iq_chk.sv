@@ -4,6 +4,11 @@ module rq_iq_chk #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic rq_flush,
+    input logic [15:0] rq_ren_kill_vec,
+    input logic [3:0] rq_stq_wr_valid,
+    input logic [4*$clog2(NUM_ENTRIES)-1:0] rq_stq_wr_entry,
+    input logic [4*16-1:0] rq_stq_wr_mask,
     input logic [7:0] rq_sel_wk_valid,
     input logic [8*7-1:0] rq_sel_wk_tag,
     input logic [3:0] rq_sel_ewk_valid,
@@ -20,6 +25,19 @@ module rq_iq_chk #(
   localparam int TAG_W = 7;
   localparam int NUM_BUSES = 8;
   localparam int NUM_PORTS = 6;
+
+  localparam int ENTRY_W = $clog2(NUM_ENTRIES);
+
+  // a write lands as valid unless this cycle's kill or flush removes the op
+  for (genvar k = 0; k < 4; k++) begin : g_write
+    wire [ENTRY_W-1:0] entry = rq_stq_wr_entry[k*ENTRY_W+:ENTRY_W];
+    wire killed = |(rq_stq_wr_mask[k*16+:16] & rq_ren_kill_vec) || rq_flush;
+
+    a_write_lands :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rq_stq_wr_valid[k] |=> rq_iq_valid_q[$past(entry)] == !$past(killed))
+    else $error("rq_iq: slot %0d write into entry %0d has the wrong valid", k, $past(entry));
+  end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     a_issued_no_req :
@@ -85,6 +103,11 @@ bind rq_iq rq_iq_chk #(
 ) u_rq_iq_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .rq_flush(rq_flush),
+    .rq_ren_kill_vec(rq_ren_kill_vec),
+    .rq_stq_wr_valid(rq_stq_wr_valid),
+    .rq_stq_wr_entry(rq_stq_wr_entry),
+    .rq_stq_wr_mask(rq_stq_wr_mask),
     .rq_sel_wk_valid(rq_sel_wk_valid),
     .rq_sel_wk_tag(rq_sel_wk_tag),
     .rq_sel_ewk_valid(rq_sel_ewk_valid),

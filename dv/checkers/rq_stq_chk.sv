@@ -75,14 +75,15 @@ module rq_stq_chk (
   assert property (@(posedge clk) disable iff (!rst_n) vec_busy == '0)
   else $error("pending DS source holds a shadow vector: %b", vec_busy);
 
-  a_no_write_on_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) rq_flush |-> rq_stq_wr_valid == '0)
-  else $error("queue write in a flush cycle");
-
   a_take_when_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rq_stq_take == ((rq_stq_valid_q & ~killed & ~rq_stq_wr_valid) == '0) || rq_flush)
+      rq_stq_take == ((rq_stq_valid_q & ~rq_stq_wr_valid) == '0))
   else $error("take %b does not match the ops left in DS", rq_stq_take);
+
+  a_killed_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rq_stq_take |=> (rq_stq_valid_q & $past(killed)) == '0)
+  else $error("killed op still held in DS");
 
   a_stall_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rq_evt_stall_region))
@@ -106,8 +107,8 @@ module rq_stq_chk (
 
     a_write_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rq_stq_wr_valid[slot] |-> rq_stq_valid_q[slot] && !killed[slot])
-    else $error("slot %0d written while empty or killed", slot);
+        rq_stq_wr_valid[slot] |-> rq_stq_valid_q[slot])
+    else $error("slot %0d written while empty", slot);
 
     a_entry_free :
     assert property (@(posedge clk) disable iff (!rst_n)
