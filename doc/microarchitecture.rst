@@ -59,7 +59,10 @@ cycles: a tag that is free at the start of cycle c, and is among the four
 lowest, is in the buffer from c+2 and can appear on ``rq_fl_head_tag`` from
 then. ``rq_fl_pool_vec`` is an internal observation vector (free vector, tag
 buffer and both pick stages) read only by checkers and testbenches. ``rq_ren_alloc_valid[i]`` is high for an RN1 slot that has a
-destination and advances into RN2 unkilled in this cycle. It takes
+destination and advances into RN2 in this cycle. RN1 can advance in a
+mispredict cycle although the kill takes its whole bundle, because its ops are
+all younger than the live branch, and ``rq_fl`` puts the tags allocated to
+killed ops straight back into the free vector. It takes
 ``rq_fl_head_tag`` number k, where k counts the allocating slots below it, and
 ``rq_fl`` pops as many tags. ``rq_ren_alloc_tag`` and ``rq_ren_alloc_mask``
 give each allocating slot's tag and mask. ``rq_fl`` adds the tag to the

@@ -35,8 +35,6 @@ module rq_fl #(
   localparam DEPTH = RQ_TAGBUF_DEPTH;
   localparam [4:0] PICK_LIMIT = DEPTH - RQ_SLOTS;
   localparam [4:0] PRIMED_MIN = RQ_SLOTS;
-  localparam [5:0] SRC_LIMIT = DEPTH;
-  localparam [5:0] SLOT_LIMIT = RQ_SLOTS;
 
   input wire clk;
   input wire rst_n;
@@ -99,29 +97,25 @@ module rq_fl #(
   wire [4:0] rq_fl_inflight = rq_fl_count_q + {2'd0, rq_fl_pick_count_q};
   wire rq_fl_pick_en = (rq_fl_inflight <= PICK_LIMIT) & ~rq_flush;
 
-  // stage 1: inclusive prefix count, Sklansky tree
+  // stage 1: inclusive prefix count, Kogge-Stone tree
   reg [NUM_PREGS*RQ_SLOTS-1:0] rq_fl_prefix;
   reg [RQ_SLOTS-1:0] rq_fl_before;
   reg [RQ_SLOTS*NUM_PREGS-1:0] rq_fl_pick_next;
   reg [NUM_PREGS-1:0] rq_fl_picked;
   reg [2:0] rq_fl_pick_count_next;
-  integer partner;
 
   always @(*) begin
-    partner = 0;
     for (b = 0; b < NUM_PREGS; b = b + 1) begin
       rq_fl_prefix[b*RQ_SLOTS+:RQ_SLOTS] = {{(RQ_SLOTS - 1) {1'b0}}, rq_fl_free_q[b]};
     end
 
-    // partner of b at each level ends the block below b, so it is never
-    // updated in the same level and the in-place update is safe
+    // Each level walks down the vector, so a node reads its partner before the
+    // partner is updated. Every node drives at most two nodes of the next
+    // level, which keeps the wide tree free of high-fanout nets.
     for (level = 0; level < LEVELS; level = level + 1) begin
-      for (b = 0; b < NUM_PREGS; b = b + 1) begin
-        if (((b >> level) & 1) == 1) begin
-          partner = ((b >> level) << level) - 1;
-          rq_fl_prefix[b*RQ_SLOTS+:RQ_SLOTS] =
-              sat_add(rq_fl_prefix[b*RQ_SLOTS+:RQ_SLOTS], rq_fl_prefix[partner*RQ_SLOTS+:RQ_SLOTS]);
-        end
+      for (b = NUM_PREGS - 1; b >= (1 << level); b = b - 1) begin
+        rq_fl_prefix[b*RQ_SLOTS+:RQ_SLOTS] = sat_add(
+            rq_fl_prefix[b*RQ_SLOTS+:RQ_SLOTS], rq_fl_prefix[(b-(1<<level))*RQ_SLOTS+:RQ_SLOTS]);
       end
     end
 
@@ -166,11 +160,11 @@ module rq_fl #(
   end
 
   // tag buffer pop and push
+  // Each position's choice for every pop count comes from registers, and the
+  // pop count, which arrives late from RN1, only selects among the five.
   reg [2:0] rq_fl_pop;
+  reg [RQ_SLOTS:0] rq_fl_pop_hot;
   reg [4:0] rq_fl_remain;
-  reg [DEPTH*TAG_W-1:0] rq_fl_buf_next;
-  reg [5:0] rq_fl_src;
-  reg [5:0] rq_fl_slot;
 
   always @(*) begin
     rq_fl_pop = 3'd0;
@@ -178,20 +172,54 @@ module rq_fl #(
       rq_fl_pop = rq_fl_pop + {2'd0, rq_ren_alloc_valid[i]};
     end
     rq_fl_remain = rq_fl_count_q - {2'd0, rq_fl_pop};
-
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      rq_fl_buf_next[i*TAG_W+:TAG_W] = {TAG_W{1'b0}};
-      rq_fl_src = i[5:0] + {3'd0, rq_fl_pop};
-      rq_fl_slot = i[5:0] - {1'b0, rq_fl_remain};
-      if (i[5:0] < {1'b0, rq_fl_remain}) begin
-        if (rq_fl_src < SRC_LIMIT) begin
-          rq_fl_buf_next[i*TAG_W+:TAG_W] = rq_fl_buf_q[rq_fl_src*TAG_W+:TAG_W];
-        end
-      end else if (rq_fl_slot < SLOT_LIMIT) begin
-        rq_fl_buf_next[i*TAG_W+:TAG_W] = rq_fl_push_tag[rq_fl_slot*TAG_W+:TAG_W];
-      end
+    for (i = 0; i <= RQ_SLOTS; i = i + 1) begin
+      rq_fl_pop_hot[i] = rq_fl_pop == i[2:0];
     end
   end
+
+  wire [DEPTH*TAG_W-1:0] rq_fl_buf_next;
+  wire [5:0] rq_fl_fill = {1'b0, rq_fl_count_q};
+
+  genvar gi;
+  genvar gp;
+  generate
+    for (gi = 0; gi < DEPTH; gi = gi + 1) begin : g_buf
+      wire [(RQ_SLOTS+1)*TAG_W-1:0] choice;
+      reg [TAG_W-1:0] next_tag;
+      integer m;
+
+      for (gp = 0; gp <= RQ_SLOTS; gp = gp + 1) begin : g_pop
+        localparam [5:0] SRC = gi + gp;
+        reg [TAG_W-1:0] pushed;
+        integer n;
+
+        always @(*) begin
+          pushed = {TAG_W{1'b0}};
+          for (n = 0; n < RQ_SLOTS; n = n + 1) begin
+            if (SRC == rq_fl_fill + n[5:0]) begin
+              pushed = rq_fl_push_tag[n*TAG_W+:TAG_W];
+            end
+          end
+        end
+
+        if (SRC < DEPTH) begin : g_keep
+          assign choice[gp*TAG_W+:TAG_W] = (SRC < rq_fl_fill) ?
+              rq_fl_buf_q[SRC*TAG_W+:TAG_W] : pushed;
+        end else begin : g_push
+          assign choice[gp*TAG_W+:TAG_W] = pushed;
+        end
+      end
+
+      always @(*) begin
+        next_tag = {TAG_W{1'b0}};
+        for (m = 0; m <= RQ_SLOTS; m = m + 1) begin
+          next_tag = next_tag | (choice[m*TAG_W+:TAG_W] & {TAG_W{rq_fl_pop_hot[m]}});
+        end
+      end
+
+      assign rq_fl_buf_next[gi*TAG_W+:TAG_W] = next_tag;
+    end
+  endgenerate
 
   // commit frees and committed-mapped tags
   reg [NUM_PREGS-1:0] rq_fl_cmt_free;
@@ -216,6 +244,14 @@ module rq_fl #(
   reg [NUM_CKPT*NUM_PREGS-1:0] rq_fl_avec_next;
   reg [NUM_PREGS-1:0] rq_fl_alloc_onehot;
 
+  reg [RQ_SLOTS-1:0] rq_fl_alloc_killed;
+  reg [NUM_PREGS-1:0] rq_fl_ret_alloc;
+  reg [NUM_PREGS-1:0] rq_fl_ret_all;
+
+  // RN1 allocates in the mispredict cycle too, so tags given to killed ops in
+  // that cycle go straight back to the free vector. They are added to the
+  // allocation vectors like any other and then removed with the returned
+  // tags, which keeps the late kill off the wide add.
   always @(*) begin
     rq_fl_ret_vec = {NUM_PREGS{1'b0}};
     for (k = 0; k < NUM_CKPT; k = k + 1) begin
@@ -223,11 +259,18 @@ module rq_fl #(
         rq_fl_ret_vec = rq_fl_ret_vec | rq_fl_avec_q[k*NUM_PREGS+:NUM_PREGS];
       end
     end
-
-    for (k = 0; k < NUM_CKPT; k = k + 1) begin
-      rq_fl_avec_next[k*NUM_PREGS+:NUM_PREGS] = rq_fl_avec_q[k*NUM_PREGS+:NUM_PREGS] &
-          ~rq_fl_ret_vec;
+    rq_fl_ret_alloc = {NUM_PREGS{1'b0}};
+    for (i = 0; i < RQ_SLOTS; i = i + 1) begin
+      rq_fl_alloc_killed[i] = rq_ren_alloc_valid[i] &
+          |(rq_ren_alloc_mask[i*NUM_CKPT+:NUM_CKPT] & rq_ren_kill_vec);
+      rq_fl_alloc_onehot = {{(NUM_PREGS - 1) {1'b0}}, rq_fl_alloc_killed[i]} <<
+          rq_ren_alloc_tag[i*TAG_W+:TAG_W];
+      rq_fl_ret_alloc = rq_fl_ret_alloc | rq_fl_alloc_onehot;
     end
+    rq_fl_ret_all   = rq_fl_ret_vec | rq_fl_ret_alloc;
+
+    // new tags are in no vector yet, so adding before the removal is safe
+    rq_fl_avec_next = rq_fl_avec_q;
     for (i = 0; i < RQ_SLOTS; i = i + 1) begin
       rq_fl_alloc_onehot = {{(NUM_PREGS - 1) {1'b0}}, rq_ren_alloc_valid[i]} <<
           rq_ren_alloc_tag[i*TAG_W+:TAG_W];
@@ -239,6 +282,8 @@ module rq_fl #(
       end
     end
     for (k = 0; k < NUM_CKPT; k = k + 1) begin
+      rq_fl_avec_next[k*NUM_PREGS+:NUM_PREGS] = rq_fl_avec_next[k*NUM_PREGS+:NUM_PREGS] &
+          ~rq_fl_ret_all;
       if (rq_ren_release_vec[k] || rq_flush) begin
         rq_fl_avec_next[k*NUM_PREGS+:NUM_PREGS] = {NUM_PREGS{1'b0}};
       end
@@ -248,7 +293,8 @@ module rq_fl #(
   // free vector next state
   wire [NUM_PREGS-1:0] rq_fl_not_zero = {{(NUM_PREGS - 1) {1'b1}}, 1'b0};
   wire [NUM_PREGS-1:0] rq_fl_free_next = rq_flush ? ~rq_fl_cmapped_next & rq_fl_not_zero :
-      ((rq_fl_free_q & ~rq_fl_picked) | rq_fl_cmt_free | rq_fl_ret_vec) & rq_fl_not_zero;
+      ((rq_fl_free_q & ~rq_fl_picked) | rq_fl_cmt_free | rq_fl_ret_all) &
+      rq_fl_not_zero;
 
   // reset contents
   wire [NUM_PREGS-1:0] rq_fl_reset_free;

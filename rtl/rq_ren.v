@@ -195,6 +195,10 @@ module rq_ren (
       rq_ren_skid_payload_q : rq_disp_payload;
 
   // RN1 kill, clear and tag demand
+  // Tag demand ignores this cycle's kill, which arrives late from the resolve
+  // inputs. Every op in RN1 is younger than a live branch, so a mispredict
+  // kills the whole bundle, and tags it takes in that cycle return to the free
+  // list with the checkpoint's vector.
   reg [RQ_SLOTS-1:0] rq_ren_rn1_alive;
   reg [RQ_SLOTS-1:0] rq_ren_rn1_writes;
   reg [RQ_SLOTS*RQ_NUM_CKPT-1:0] rq_ren_rn1_mask;
@@ -207,7 +211,7 @@ module rq_ren (
           rq_ren_rn1_mask_in[i*RQ_NUM_CKPT+:RQ_NUM_CKPT] & ~rq_ren_clear_vec;
       rq_ren_rn1_alive[i] = rq_ren_rn1_valid[i] &
           ~|(rq_ren_rn1_mask_in[i*RQ_NUM_CKPT+:RQ_NUM_CKPT] & rq_ren_kill_vec);
-      rq_ren_rn1_writes[i] = rq_ren_rn1_alive[i] & (|rq_ren_rn1_rd[i*RQ_AREG_W+:RQ_AREG_W]);
+      rq_ren_rn1_writes[i] = rq_ren_rn1_valid[i] & (|rq_ren_rn1_rd[i*RQ_AREG_W+:RQ_AREG_W]);
       rq_ren_rn1_need = rq_ren_rn1_need + {2'd0, rq_ren_rn1_writes[i]};
     end
   end
@@ -215,15 +219,14 @@ module rq_ren (
   // RN1 advance
   wire rq_ren_rn2_free = ~|rq_ren_rn2_valid_q | rq_stq_take;
   wire rq_ren_tags_ok = rq_fl_count >= {2'd0, rq_ren_rn1_need};
-  wire rq_ren_rn1_busy = |rq_ren_rn1_alive;
-  wire rq_ren_rn1_go = rq_ren_rn1_busy & rq_ren_rn2_free & ~rq_ren_rebuild_q & ~rq_flush &
-      ~rq_ren_restore;
+  wire rq_ren_rn1_busy = |rq_ren_rn1_valid;
+  wire rq_ren_rn1_go = rq_ren_rn1_busy & rq_ren_rn2_free & ~rq_ren_rebuild_q & ~rq_flush;
   wire rq_ren_advance = rq_ren_rn1_go & rq_ren_tags_ok;
-  wire rq_ren_tag_stall = rq_ren_rn1_go & ~rq_ren_tags_ok;
+  wire rq_ren_tag_stall = rq_ren_rn1_go & ~rq_ren_tags_ok & ~rq_ren_restore;
 
   // new tags and in-bundle bypass
-  // A killed mispredict never lets RN1 advance in the same cycle, so the
-  // renames below always see the map as it stood after the previous bundle.
+  // A mispredict restores the map instead of taking these renames, so they
+  // always see the map as it stood after the previous bundle.
   reg [RQ_SLOTS*RQ_TAG_W-1:0] rq_ren_rn1_new_tag;
   reg [RQ_SLOTS*RQ_TAG_W-1:0] rq_ren_rn1_old_tag;
   reg [2*RQ_SLOTS*RQ_TAG_W-1:0] rq_ren_rn1_src_tag;
@@ -299,9 +302,15 @@ module rq_ren (
   reg [RQ_SLOTS-1:0] rq_ren_rn2_alive;
   reg [RQ_SLOTS*RQ_NUM_CKPT-1:0] rq_ren_rn2_mask_clr;
   reg [RQ_SLOTS-1:0] rq_ren_ckpt_wr;
+  reg [RQ_SLOTS-1:0] rq_ren_image_wr;
 
+  // The map image is written without waiting for this cycle's kill or flush,
+  // because an image matters only while its checkpoint is live, and the live
+  // bit takes the full condition.
   always @(*) begin
     for (i = 0; i < RQ_SLOTS; i = i + 1) begin
+      rq_ren_image_wr[i] = rq_stq_take & rq_ren_rn2_valid_q[i] &
+          (rq_ren_rn2_class_q[i*RQ_CLASS_W+:RQ_CLASS_W] == RQ_CLASS_BRANCH);
       rq_ren_rn2_alive[i] = rq_ren_rn2_valid_q[i] &
           ~|(rq_ren_rn2_mask_q[i*RQ_NUM_CKPT+:RQ_NUM_CKPT] & rq_ren_kill_vec);
       rq_ren_rn2_mask_clr[i*RQ_NUM_CKPT+:RQ_NUM_CKPT] =
@@ -423,7 +432,7 @@ module rq_ren (
   always @(posedge clk) begin
     for (k = 0; k < RQ_NUM_CKPT; k = k + 1) begin
       for (i = 0; i < RQ_SLOTS; i = i + 1) begin
-        if (rq_ren_ckpt_wr[i] && rq_ren_rn2_ckpt_q[i*RQ_CKPT_W+:RQ_CKPT_W] == k[RQ_CKPT_W-1:0]) begin
+        if (rq_ren_image_wr[i] && rq_ren_rn2_ckpt_q[i*RQ_CKPT_W+:RQ_CKPT_W] == k[RQ_CKPT_W-1:0]) begin
           rq_ren_ckpt_map_q[k] <= rq_ren_ckpt_image[i*MAP_W+:MAP_W];
         end
       end

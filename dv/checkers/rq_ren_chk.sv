@@ -15,6 +15,8 @@ module rq_ren_chk #(
     input logic [SLOTS-1:0] rq_ren_rn2_valid,
     input logic rq_stq_take,
     input logic [SLOTS-1:0] rq_ren_alloc_valid,
+    input logic [SLOTS-1:0] rq_ren_rn1_valid,
+    input logic [SLOTS-1:0] rq_ren_rn1_alive,
     input logic [4:0] rq_fl_count,
     input logic [NUM_CKPT-1:0] rq_ren_kill_vec,
     input logic [NUM_CKPT-1:0] rq_ren_clear_vec,
@@ -94,6 +96,11 @@ module rq_ren_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
       rq_ren_alloc_valid
   ) <= rq_fl_count);
+  // RN1 may advance in a mispredict cycle only because the kill takes all of it
+  a_mispredict_kills_rn1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_ren_kill_vec != '0 |-> rq_ren_rn1_alive == '0)
+  else $error("op in RN1 (valid %b) survives a mispredict", rq_ren_rn1_valid);
   a_no_alloc_on_flush :
   assert property (@(posedge clk) disable iff (!rst_n) rq_flush |-> rq_ren_alloc_valid == '0);
 
@@ -133,6 +140,8 @@ bind rq_ren rq_ren_chk #(
     .rq_ren_rn2_valid(rq_ren_rn2_valid),
     .rq_stq_take(rq_stq_take),
     .rq_ren_alloc_valid(rq_ren_alloc_valid),
+    .rq_ren_rn1_valid(rq_ren_rn1_valid),
+    .rq_ren_rn1_alive(rq_ren_rn1_alive),
     .rq_fl_count(rq_fl_count),
     .rq_ren_kill_vec(rq_ren_kill_vec),
     .rq_ren_clear_vec(rq_ren_clear_vec),
