@@ -50,7 +50,7 @@ names the test or run that covers the case and says whether it has run.
      - high
      - Every release clears the vector and the live bit. Killed ops make no
        adds and no checkpoint writes.
-     - ``tb_fl`` mispredict and reuse test
+     - ``ckpt_reuse``, ``tb_fl`` mispredict tests
    * - DR-6
      - A correct resolve of ``t`` in the cycle an op carrying ``t`` is renamed
        leaves bit ``t`` behind, and a later reuse of ``t`` kills or frees the
@@ -58,15 +58,14 @@ names the test or run that covers the case and says whether it has run.
      - high
      - A resolve clears its bit in every mask written that cycle, and its
        vector ends empty whatever is added that cycle.
-     - ``tb_fl`` resolve-with-add test
+     - ``resolve_reuse``, ``tb_fl`` resolve-clear test
    * - DR-7
      - A branch issued on a speculative source resolves before its replay
        kill, and a killed divide or load later broadcasts.
      - high
      - The port kill binds the execution units as a mispredict does. The block
        ignores a resolve for a tag that is not live.
-     - execution models obey the kill in every test; directed load-miss tests
-       with branch, divide, multiply and load dependents are planned
+     - ``ldmiss_deps``; the execution models obey the kill in every test
    * - DR-8
      - A confirm clears stored vectors but not vectors written in the same
        cycle, so a reused slot later cancels a finished producer and the
@@ -74,21 +73,23 @@ names the test or run that covers the case and says whether it has run.
      - high
      - Confirm and cancel mask every next-state vector and every broadcast's
        vector in their own cycle.
-     - ``rq_rpl`` checker (no vector holds a free slot's bit); random replay
-       test under the watchdog is planned
+     - ``replay_b2b`` under the cycle watchdog, ``rq_rpl`` and ``rq_bsy``
+       checkers (no vector holds the bit of a free slot)
    * - DR-9
      - The flush rebuild frees tags that already sit in the tag buffer, so a
        tag is handed out twice.
      - high
      - Flush and reset empty the buffer and both pick stages.
-     - ``tb_fl`` flush test, ``flush_basic``, register-state checker
+     - ``flush_full_buffer``, ``flush_low_free``, ``tb_fl`` flush test,
+       register-state checker
    * - DR-10
      - Split build. An R5 entry keeps the low bits of a ready wide tag and is
        woken by an unrelated broadcast.
      - high
      - The CAM field holds a pending source only. A ready source is written as
        0 and a match updates a pending source only.
-     - partitioned-match checker in every split run, ``tb_iqsel`` split tests
+     - ``split_wide_ready``, partitioned-match checker in every split run,
+       ``tb_iqsel`` split tests
    * - DR-11
      - The wakeup-select loop as first planned was 27 to 31 gate levels with
        input pins inside it, estimated at 2.4 to 3.0 ns.
@@ -117,7 +118,8 @@ names the test or run that covers the case and says whether it has run.
      - high
      - A mispredict removes the returned tags from all sixteen allocation
        vectors, live or not.
-     - ``tb_fl`` not-live-checkpoint test, ``rq_fl`` checker
+     - ``ckpt_rn2_kill``, ``tb_fl`` not-live-checkpoint test, ``rq_ckpt``
+       checker
    * - SR-2
      - A divide is on its port in the cycle its branch ``t`` resolves
        correctly. Its mask on the port still holds ``t``, the divider keeps
@@ -126,5 +128,5 @@ names the test or run that covers the case and says whether it has run.
      - high
      - The specification makes the execution unit clear a resolved bit from
        every mask it holds, including the op it takes in the resolve cycle.
-     - execution models in the testbench follow the rule; a directed test is
-       planned with the branch recovery tests
+     - ``resolve_on_port``; the execution models keep and clear masks as the
+       specification says

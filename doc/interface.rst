@@ -402,6 +402,41 @@ every tag is ready, and every checkpoint and load shadow is released. No
 report, issue valid or kill about an op from before the flush appears after F.
 ``rq_disp_ready`` is low in F+1 and F+2 and rises in F+3.
 
+Split build
+-----------
+
+The two builds have the same ports and the same rules. They differ only in
+where an op may wait in the queue, which shows in the stall events and in
+timing under load. The split build divides the 64 entries into three regions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region
+     - Entries
+     - Compared bits
+     - Pending source tags it accepts
+   * - R5
+     - 0 to 15
+     - 5
+     - below 32
+   * - R6
+     - 16 to 31
+     - 6
+     - below 64
+   * - R7
+     - 32 to 63
+     - 7
+     - all
+
+A source is pending while it is not ready or only speculatively ready. An op
+needs the region of its widest pending source tag, and R5 when it has none. It
+is placed in the narrowest region of that width or wider that has a free entry
+after the older ops of its bundle have been placed. The first op of a bundle
+that finds no room stops there with every younger op, and
+``rq_evt_stall_region`` reports the region it needs. The full build has one
+region of 64 entries that accepts all tags and reports its stalls as R7.
+
 Events
 ------
 
