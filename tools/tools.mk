@@ -10,6 +10,9 @@ sim_cmd = $(SIM) $(1) --top $(2) --seed $(3) --threads $(SIM_THREADS) \
 	$(if $(strip $(4)),--two-state=random:$(3) $(addprefix --two-state-module ,$(4))) \
 	--status $(6) --status-ended $(5)
 
+# $(call sim_param,<name>=<value>) sets a parameter of the top module
+sim_param = -G$(1)
+
 # $(call sim_refused,<status file>) succeeds when the sources did not build
 sim_refused = grep -q '^refused' $(1)
 
