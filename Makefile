@@ -18,13 +18,21 @@ LINT_WAIVERS := dv/lint/waivers.vlt
 
 # unit testbenches: name, file list, top, modules started at random
 # A unit testbench passes with "TEST <top> PASS" in its log.
-UNITS := fl iqsel
+UNITS := fl fl16 iqsel iqsel_split
 UNIT_LIST_fl := dv/unit/fl.f
 UNIT_TOP_fl := tb_fl
 UNIT_DUT_fl := rq_fl
+UNIT_LIST_fl16 := dv/unit/fl.f
+UNIT_TOP_fl16 := tb_fl
+UNIT_DUT_fl16 := rq_fl
+UNIT_PARAMS_fl16 := NUM_PREGS=16 TAG_W=4 RESET_FREE_LAST=12
 UNIT_LIST_iqsel := dv/unit/iqsel.f
 UNIT_TOP_iqsel := tb_iqsel
 UNIT_DUT_iqsel := rq_iq rq_sel
+UNIT_LIST_iqsel_split := dv/unit/iqsel.f
+UNIT_TOP_iqsel_split := tb_iqsel
+UNIT_DUT_iqsel_split := rq_iq rq_sel
+UNIT_PARAMS_iqsel_split := SPLIT=1
 
 # synthesis settings for the ASAP7 slow corner
 SYNTH_DIR = build/synth/$(BUILD)
@@ -87,7 +95,7 @@ define summarize
 endef
 
 $(TEST_DIR)/unit.%.result: FORCE
-	$(call run_sim,unit.$*,$(UNIT_TOP_$*),-f $(UNIT_LIST_$*),$(UNIT_TOP_$*),$(SEED),$(UNIT_DUT_$*),,)
+	$(call run_sim,unit.$*,$(UNIT_TOP_$*),-f $(UNIT_LIST_$*) $(foreach param,$(UNIT_PARAMS_$*),$(call sim_param,$(param))),$(UNIT_TOP_$*),$(SEED),$(UNIT_DUT_$*),,)
 
 $(TEST_DIR)/%.result: FORCE
 	$(eval fields := $(subst ., ,$*))

@@ -844,7 +844,7 @@ module tb_fl;
     test_mispredict_not_live();
     test_flush_nearly_empty();
     test_random(6000);
-    if (errors == 0) $display("tb_fl: all tests passed");
+    if (errors == 0) $display("TEST tb_fl PASS");
     else $display("tb_fl: %0d errors", errors);
     $finish;
   end

@@ -1240,7 +1240,7 @@ module tb_iqsel;
     test_mispredict_flush();
     if (SPLIT) test_split_wide_ready();
     test_random(8000);
-    if (errors == 0) $display("tb_iqsel: all tests passed");
+    if (errors == 0) $display("TEST tb_iqsel PASS");
     else $display("tb_iqsel: %0d errors", errors);
     $finish;
   end
