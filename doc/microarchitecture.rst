@@ -51,18 +51,18 @@ Tag allocation
 --------------
 
 ``rq_fl_head_tag`` is the four oldest tags of the tag buffer and
-``rq_fl_count`` the number of tags in it, both registers.
-``rq_fl_primed`` is high when the buffer plus the tags that stage 2 pushes
-at the end of this cycle make at least four, ignoring this cycle's pops. It
-is used only to end the rebuild after a flush or reset. The pick takes two
-cycles: a tag that is free at the start of cycle c, and is among the four
-lowest, is in the buffer from c+2 and can appear on ``rq_fl_head_tag`` from
-then. ``rq_fl_pool_vec`` is an internal observation vector (free vector, tag
-buffer and both pick stages) read only by checkers and testbenches. ``rq_ren_alloc_valid[i]`` is high for an RN1 slot that has a
-destination and advances into RN2 in this cycle. RN1 can advance in a
-mispredict cycle although the kill takes its whole bundle, because its ops are
-all younger than the live branch, and ``rq_fl`` puts the tags allocated to
-killed ops straight back into the free vector. It takes
+``rq_fl_count`` the number of tags in it, both registers. ``rq_fl_primed`` is
+high when the buffer plus the tags that stage 2 pushes at the end of this
+cycle make at least four, ignoring this cycle's pops. It is used only to end
+the rebuild after a flush or reset. The pick takes two cycles: a tag that is
+free at the start of cycle c, and is among the four lowest, is in the buffer
+from c+2 and can appear on ``rq_fl_head_tag`` from then. ``rq_fl_pool_vec`` is
+an internal observation vector (free vector, pick register and tag buffer)
+read only by checkers and testbenches. ``rq_ren_alloc_valid[i]`` is high for
+an RN1 slot that has a destination and advances into RN2 in this cycle. RN1
+can advance in a mispredict cycle although the kill takes its whole bundle,
+because its ops are all younger than the live branch, and ``rq_fl`` puts the
+tags allocated to killed ops straight back into the free vector. It takes
 ``rq_fl_head_tag`` number k, where k counts the allocating slots below it, and
 ``rq_fl`` pops as many tags. ``rq_ren_alloc_tag`` and ``rq_ren_alloc_mask``
 give each allocating slot's tag and mask. ``rq_fl`` adds the tag to the
@@ -84,10 +84,10 @@ destination tag (0 for none), mask, checkpoint tag and payload. Valids are not
 yet reduced by this cycle's kill. ``rq_bsy_rn2_rdy`` and ``rq_bsy_rn2_vec``
 are the busy read of those eight tags with this cycle's buses, cancel and
 confirm applied. Tag 0 reads ready with an empty vector. ``rq_stq_take`` is
-high when DS takes the RN2 bundle at the end of the cycle, because DS is
-empty or everything in it is placed in this cycle. It ignores the kill, so a
-killed op that found no room holds DS for one more cycle. RN2 advances
-exactly when it is high.
+high when DS takes the RN2 bundle at the end of the cycle, because DS is empty
+or everything in it is placed in this cycle. It ignores the kill, so a killed
+op that found no room holds DS for one more cycle. RN2 advances exactly when
+it is high.
 
 Tag buses
 ---------
@@ -95,19 +95,20 @@ Tag buses
 ``rq_sel_wk_valid``, ``rq_sel_wk_tag`` and ``rq_sel_wk_vec`` are the eight
 buses in their effective cycle. Buses 0 to 3 come straight from the issue
 registers of ports 0 to 3 in the cycle the op is on its port, with the wake
-tag chosen at grant, and are low when that tag is 0. Buses 4 and 5 come from the multiply and load delay
-lines, and buses 6 and 7 are the external inputs registered once. The vector
-is as carried, before this cycle's cancel and confirm.
+tag chosen at grant, and are low when that tag is 0. Buses 4 and 5 come from
+the multiply and load delay lines, and buses 6 and 7 are the external inputs
+registered once. The vector is as carried, before this cycle's cancel and
+confirm.
 
 ``rq_sel_ewk_valid`` and ``rq_sel_ewk_tag`` (index 0 to 3 for buses 4 to 7)
-give the tag that will be effective in the next cycle. An early valid may
-stay high in a cycle in which its delay line drops the op, so only the
-effective valid of the next cycle decides. The queue compares
-these one cycle early and keeps a registered match bit per source and bus. In
-the next cycle a match bit wakes the source only while ``rq_sel_wk_valid`` of
-its bus is still high, because a delay line can drop its broadcast on a cancel
-or mispredict. DS makes the same early compare and hands its match bits to
-the queue with the write (``rq_stq_wr_src_ematch``).
+give the tag that will be effective in the next cycle. An early valid may stay
+high in a cycle in which its delay line drops the op, so only the effective
+valid of the next cycle decides. The queue compares these one cycle early and
+keeps a registered match bit per source and bus. In the next cycle a match bit
+wakes the source only while ``rq_sel_wk_valid`` of its bus is still high,
+because a delay line can drop its broadcast on a cancel or mispredict. DS
+makes the same early compare and hands its match bits to the queue with the
+write (``rq_stq_wr_src_ematch``).
 
 Queue write
 -----------
@@ -115,11 +116,11 @@ Queue write
 ``rq_stq_wr_valid[i]`` writes slot ``i`` into entry ``rq_stq_wr_entry[i]`` at
 the end of the cycle. Slots are in age order and younger than every op already
 in the queue. Source readiness and vectors are as they stand after this
-cycle's snoop. Masks have this cycle's clear removed. The write enables ignore this
-cycle's kill and flush, so a killed op is written too, and the queue stores
-its entry as invalid. ``rq_iq_free_vec`` is the set of free entries at the start of the
-cycle, and ``rq_iq_port_cnt`` the number of unissued entries bound to each
-port, both from registers.
+cycle's snoop. Masks have this cycle's clear removed. The write enables ignore
+this cycle's kill and flush, so a killed op is written too, and the queue
+stores its entry as invalid. ``rq_iq_free_vec`` is the set of free entries at
+the start of the cycle, and ``rq_iq_port_cnt`` the number of unissued entries
+bound to each port, both from registers.
 
 In the split build the CAM field of a source holds its tag only while the
 source is pending, and only as many low bits as its region compares. A firmly
@@ -161,18 +162,18 @@ Issue stage
 
 ``rq_sel_is_valid[p]`` and ``rq_sel_is_entry[p]`` name the entry whose op is
 on port ``p`` in this cycle. The queue reads its uncompared store by that
-index and drives ``rq_iq_is_*``. The mask read there already has every
-clear up to the previous cycle applied, including one in the grant cycle. An entry freed at the grant still holds its
-store contents here, because DS can write it again at the end of this cycle
-at the earliest. ``rq_sel_is_vec[p]`` is the op's vector, from which
-``rq_rpl`` raises ``rq_iss_kill[p]`` in the next cycle when it meets the
-cancel.
+index and drives ``rq_iq_is_*``. The mask read there already has every clear
+up to the previous cycle applied, including one in the grant cycle. An entry
+freed at the grant still holds its store contents here, because DS can write
+it again at the end of this cycle at the earliest. ``rq_sel_is_vec[p]`` is the
+op's vector, from which ``rq_rpl`` raises ``rq_iss_kill[p]`` in the next cycle
+when it meets the cancel.
 
 The multiply delay line takes a multiply with a destination from port 3 in T
 and makes it effective on bus 4 in T+2. The load delay line takes a load with
-a destination from port 4 in T with its vector plus the bit of
-``rq_rpl_slot`` and makes it effective on bus 5 in T+2. Both hold the op's
-mask and vector and drop the broadcast on kill, cancel or flush.
+a destination from port 4 in T with its vector plus the bit of ``rq_rpl_slot``
+and makes it effective on bus 5 in T+2. Both hold the op's mask and vector and
+drop the broadcast on kill, cancel or flush.
 
 Load shadow
 -----------
