@@ -1,0 +1,2 @@
+formal/rq_fl_cons_chk.sv
+formal/fl_bind.sv

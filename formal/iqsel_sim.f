@@ -1,0 +1,2 @@
+formal/rq_iqsel_age_chk.sv
+formal/iqsel_bind.sv
