@@ -201,7 +201,7 @@ module rq_tb_fe (
             if (!prog_op_at(next_prog, pop)) break;
             if (pop.delay > 0 && (s > 0 || cycle - last_transfer <= pop.delay)) break;
           end
-          op = '{default: 0};
+          op = '{default: 0, spec: '{}};
           op.p = pop;
           op.wrong = wrong_mode;
           op.uid = next_uid++;
