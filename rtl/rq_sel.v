@@ -1,10 +1,9 @@
 // Select and issue: one oldest-ready grant per port from the age matrix, the
 // six issue registers, and the drivers of the eight tag buses. A grant loads
-// its port's issue register when the port is ready and there is no flush, and
-// the granted entry's block bit goes into a flag beside it that turns the
-// issue valid off. The multiply and load delay lines announce their tags a
-// cycle before the broadcast and drop it on a kill, cancel or flush in
-// between.
+// its port's issue register only if the port is ready, the entry is not
+// blocked and there is no flush, so those inputs stay out of the pick. The
+// multiply and load delay lines announce their tags a cycle before the
+// broadcast and drop it on a kill, cancel or flush in between.
 module rq_sel #(
     parameter NUM_ENTRIES = 64
 ) (
@@ -69,7 +68,7 @@ module rq_sel #(
   input wire [RQ_NUM_PORTS-1:0] rq_iss_ready;
 
   // issue stage
-  output wire [RQ_NUM_PORTS-1:0] rq_sel_is_valid;
+  output reg [RQ_NUM_PORTS-1:0] rq_sel_is_valid;
   output reg [RQ_NUM_PORTS*ENTRY_W-1:0] rq_sel_is_entry;
   output reg [RQ_NUM_PORTS*VEC_W-1:0] rq_sel_is_vec;
 
@@ -97,8 +96,6 @@ module rq_sel #(
 
   wire [RQ_NUM_PORTS*NUM_ENTRIES-1:0] rq_sel_grant;
   wire [RQ_NUM_PORTS-1:0] rq_sel_load;
-  reg [RQ_NUM_PORTS-1:0] rq_sel_is_load_q;
-  reg [RQ_NUM_PORTS-1:0] rq_sel_is_blocked_q;
   reg [RQ_NUM_FAST_BUSES*RQ_TAG_W-1:0] rq_sel_wake_q;
 
   genvar p;
@@ -138,26 +135,19 @@ module rq_sel #(
 
       // any request means one grant, so the load enable skips the pick
       assign rq_sel_load[p] = (|rq_iq_req[p*NUM_ENTRIES+:NUM_ENTRIES]) & rq_iss_ready[p] &
-          ~rq_flush;
+          ~blocked & ~rq_flush;
 
-      // The block bit carries the mispredict kill, which arrives late from the
-      // resolve inputs, so we register it apart from the load and apply it at
-      // the register output instead of in the load enable.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          rq_sel_is_load_q[p] <= 1'b0;
-          rq_sel_is_blocked_q[p] <= 1'b0;
+          rq_sel_is_valid[p] <= 1'b0;
           rq_sel_is_entry[p*ENTRY_W+:ENTRY_W] <= {ENTRY_W{1'b0}};
           rq_sel_is_vec[p*VEC_W+:VEC_W] <= {VEC_W{1'b0}};
         end else begin
-          rq_sel_is_load_q[p] <= rq_sel_load[p];
-          rq_sel_is_blocked_q[p] <= blocked;
+          rq_sel_is_valid[p] <= rq_sel_load[p];
           rq_sel_is_entry[p*ENTRY_W+:ENTRY_W] <= entry;
           rq_sel_is_vec[p*VEC_W+:VEC_W] <= vec & ~rq_rpl_confirm_vec;
         end
       end
-
-      assign rq_sel_is_valid[p] = rq_sel_is_load_q[p] & ~rq_sel_is_blocked_q[p];
 
       // wake tag for the fast buses
       if (p < RQ_NUM_FAST_BUSES) begin : g_wake
