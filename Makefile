@@ -202,6 +202,12 @@ pnr:
 	$(call synth_cmd,$(PNR_WORK)/files.f,$(PNR_BLOCK),$(SYNTH_SDC),$(PNR_WORK),,,,$(PNR_PARAMS))
 	$(call pnr_cmd,syn/config.mk,$(PNR_WORK),DESIGN_NAME=$(PNR_BLOCK) SYNTH_NETLIST_FILES=$(abspath $(PNR_WORK)/$(PNR_BLOCK).v))
 
+# RTL line and branch coverage under Verilator, with the test plan's cover
+# points; the runs are listed in dv/cov/runs.list
+.PHONY: coverage
+coverage:
+	@JOBS=$(JOBS) dv/cov/run.sh
+
 # deliberate RTL faults, applied to copies of rtl/ only
 mutants:
 	@dv/mutants/run.sh all

@@ -1,0 +1,8 @@
+`verilator_config
+// only the RTL is measured
+coverage_off -file "*/dv/tb/*"
+coverage_off -file "*/dv/checkers/*"
+coverage_off -file "*/dv/unit/*"
+coverage_off -file "dv/tb/*"
+coverage_off -file "dv/checkers/*"
+coverage_off -file "dv/unit/*"
