@@ -283,24 +283,6 @@ module rq_stq (
     end
   endfunction
 
-  // Region bases are added per pick here, where they are constants, so the
-  // slot-order choice below is a plain mux of entry numbers.
-  wire [RQ_NUM_REGIONS*4*RQ_ENTRY_W-1:0] rq_stq_pick_entry;
-
-  genvar entry_region;
-  genvar entry_pick;
-  generate
-    for (
-        entry_region = 0; entry_region < RQ_NUM_REGIONS; entry_region = entry_region + 1
-    ) begin : g_entry_region
-      for (entry_pick = 0; entry_pick < 4; entry_pick = entry_pick + 1) begin : g_entry_pick
-        assign rq_stq_pick_entry[(entry_region*4+entry_pick)*RQ_ENTRY_W+:RQ_ENTRY_W] = region_base(
-            entry_region
-        ) + rq_stq_pick_index[entry_region][entry_pick*RQ_ENTRY_W+:RQ_ENTRY_W];
-      end
-    end
-  endgenerate
-
   // entry choice in slot order
   reg [RQ_SLOTS-1:0] rq_stq_placed_ds;
   reg [3*RQ_NUM_REGIONS-1:0] used;
@@ -330,8 +312,8 @@ module rq_stq (
       used_count = used[used_region*3+:3];
       if (rq_stq_valid_q[place] && in_order && room) begin
         rq_stq_placed_ds[place] = 1'b1;
-        rq_stq_wr_entry[place*RQ_ENTRY_W+:RQ_ENTRY_W] =
-            rq_stq_pick_entry[{used_region, used_count[1:0]}*RQ_ENTRY_W+:RQ_ENTRY_W];
+        rq_stq_wr_entry[place*RQ_ENTRY_W+:RQ_ENTRY_W] = region_base(used_region) +
+            rq_stq_pick_index[used_region][used_count[1:0]*RQ_ENTRY_W+:RQ_ENTRY_W];
         used[used_region*3+:3] = used_count + 3'd1;
       end else if (rq_stq_valid_q[place]) begin
         in_order = 1'b0;
