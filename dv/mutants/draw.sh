@@ -6,8 +6,10 @@ set -euo pipefail
 # Rows already in the table stay as they are. New rows are added for lines
 # the table does not hold yet, until each kind (control, data) has the count.
 per_kind=${1:-15}
+export LC_ALL=C
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/table.tsv
+removed=$root/dv/mutants/removed.tsv
 cd "$root"
 
 # fixed random stream, so a draw can be repeated
@@ -70,6 +72,33 @@ function flip_constant(text,   literal, base, digits, last, value, flipped) {
   return substr(text, 1, RSTART - 1) flipped substr(text, RSTART + RLENGTH)
 }
 
+function closes(text,   at, depth, i, c) {
+  at = index(text, "if (")
+  if (at == 0) return 1
+  depth = 0
+  for (i = at + 3; i <= length(text); i++) {
+    c = substr(text, i, 1)
+    if (c == "(") depth++
+    if (c == ")" && --depth == 0) return 1
+  }
+  return 0
+}
+
+# A name past its unit prefix is control when any word is a qualifier (valid,
+# kill), or when its last word before a stage suffix is wr, hit or pick, so
+# that wr_port and hit_vec stay data.
+function is_control(target,   words, n, i) {
+  sub(/^assign /, "", target)
+  sub(/[[ \t].*$/, "", target)
+  sub(/^rq_[a-z0-9]+_/, "", target)
+  n = split(target, words, "_")
+  for (i = 1; i <= n; i++)
+    if (words[i] ~ /^(valid|vld|en|we|enable|kill|killed|grant|gnt|sel|select|take|issued|ready|rdy|stall|live|alive|busy|req|block|blocked|hold|clear|cancel|confirm|flush|writes|done|full|stuck|placed|older)$/)
+      return 1
+  while (n > 1 && words[n] ~ /^(q|d|next|now|ds)$/) n--
+  return words[n] ~ /^(wr|hit|pick)$/
+}
+
 function invert_condition(text,   at, depth, i, c, head, cond) {
   at = index(text, "if (")
   if (at > 0) {
@@ -110,12 +139,12 @@ FNR == 1 { in_comment = 0 }
   sub(/^end /, "", statement)
   sub(/^else /, "", statement)
   if (statement ~ /^if \(!rst_n\)/) next
+  # A labelled generate branch is chosen by parameters at elaboration, so it
+  # holds no logic of its own to fault.
+  if (statement ~ /^if \(/ && code ~ /begin *: *[a-zA-Z_]/) next
   if (statement ~ /^if \(/) kind = "control"
-  else if (match(code, /(<=|[^<>!=]=) /)) {
-    target = substr(code, 1, RSTART)
-    sub(/^assign /, "", target)
-    kind = target ~ /(valid|vld|_en([^a-z]|$)|enable|kill|grant|gnt|sel|select|take|issued|ready|rdy|stall|live|busy|req|block|hold|clear|cancel|confirm|flush)/ ? "control" : "data"
-  } else next
+  else if (match(code, /(<=|[^<>!=]=) /)) kind = is_control(substr(code, 1, RSTART)) ? "control" : "data"
+  else next
 
   count = 0
   if (index(code, "==") && !index(code, "===")) { count++; name[count] = "eq-to-ne"; result[count] = swap_first(code, "==", "!=") }
@@ -130,7 +159,7 @@ FNR == 1 { in_comment = 0 }
   }
   if (index(code, " < ")) { count++; name[count] = "lt-to-le"; result[count] = swap_first(code, " < ", " <= ") }
   if (match(code, /[0-9]+\047[bdh][0-9a-fA-F_]+/)) { count++; name[count] = "flip-constant"; result[count] = flip_constant(code) }
-  if (statement ~ /^if \(/ || index(code, " ? ")) { count++; name[count] = "invert-condition"; result[count] = invert_condition(code) }
+  if ((statement ~ /^if \(/ && closes(code)) || (statement !~ /^if \(/ && index(code, " ? "))) { count++; name[count] = "invert-condition"; result[count] = invert_condition(code) }
   if (count == 0) next
 
   pick = FNR % count + 1
@@ -142,13 +171,16 @@ FNR == 1 { in_comment = 0 }
 candidates=$(awk "$fault_rules" $files)
 
 # drop lines the table already holds
-taken=$(awk -F'\t' '!/^#/ { print $2 "\t" $3 }' "$table")
+# Rows that left the table (no build, line gone) are kept in removed.tsv, so
+# that their lines are not drawn again and their ids are not reused.
+[ -f "$removed" ] || printf '# Rows taken out of table.tsv, with the reason in the last column\n' >"$removed"
+taken=$(awk -F'\t' '!/^#/ { print $2 "\t" $3 }' "$table" "$removed")
 fresh=$(printf '%s\n' "$candidates" | awk -F'\t' -v taken="$taken" '
   BEGIN { n = split(taken, rows, "\n"); for (i = 1; i <= n; i++) seen[rows[i]] = 1 }
   NF >= 6 && !(($2 "\t" $3) in seen)')
 
 for kind in control data; do
-  next_id=$(awk -F'\t' '!/^#/ { sub(/^m/, "", $1); if ($1 + 0 > max) max = $1 + 0 } END { print max + 1 }' "$table")
+  next_id=$(awk -F'\t' '!/^#/ { sub(/^m/, "", $1); if ($1 + 0 > max) max = $1 + 0 } END { print max + 1 }' "$table" "$removed")
   have=$(awk -F'\t' -v kind="$kind" '!/^#/ && $8 == kind { n++ } END { print n + 0 }' "$table")
   need=$((per_kind - have))
   [ "$need" -gt 0 ] || continue

@@ -4,8 +4,9 @@ set -euo pipefail
 
 # Usage: dv/mutants/run.sh all | ci | <id>..
 # A row is killed when its test fails at run time ($error, an assertion or
-# the watchdog). A build error, a time-out or a run that ends without a
-# verdict is no kill and is reported as such.
+# the watchdog) and the same test passes on the unmutated RTL. A build error,
+# a time-out or a run that ends without a verdict is no kill and is reported
+# as such.
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/table.tsv
 work=$root/build/mutants
@@ -13,11 +14,9 @@ timeout_s=${MUTANT_TIMEOUT:-900}
 jobs=${JOBS:-$(nproc)}
 unset MAKEFLAGS MFLAGS MAKELEVEL
 
-# apply one row to a fresh copy and run its test
-run_row() {
-  local id=$1 file line old new test ci kind operator
-  IFS=$'\t' read -r _ file line old new test ci kind operator < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
-  local dir=$work/$id
+# fresh copy of the tree, with rtl/ its own and the rest linked
+make_copy() {
+  local dir=$1 entry
   rm -rf "$dir"
   mkdir -p "$dir/build"
   cp -r "$root/rtl" "$dir/rtl"
@@ -25,6 +24,41 @@ run_row() {
     ln -s "$root/$entry" "$dir/$entry"
   done
   [ -d "$root/build/progs" ] && ln -s "$root/build/progs" "$dir/build/progs"
+  return 0
+}
+
+# run one test (build:test:seed[:program] or unit:name) in a copy and print
+# its first result word
+run_test() {
+  local dir=$1 test=$2 build name seed prog result
+  IFS=: read -r build name seed prog <<<"$test"
+  if [ "$build" = unit ]; then
+    result=build/test/unit.$name.result
+  else
+    result=build/test/$build.$name.$seed${prog:+.$prog}.result
+  fi
+  make -C "$dir" --no-print-directory RUN_TIMEOUT="$timeout_s" ${seed:+SEED=$seed} "$result" >"$dir/make.log" 2>&1 || true
+  if [ -f "$dir/$result" ]; then
+    cat "$dir/$result"
+  else
+    echo MISSING
+  fi
+}
+
+# the test on an unmutated copy, which must pass for its kills to count
+run_base() {
+  local test=$1
+  local dir=$work/base/${test//:/.}
+  make_copy "$dir"
+  run_test "$dir" "$test" >"$dir/result"
+}
+
+# apply one row to a fresh copy and run its test
+run_row() {
+  local id=$1 file line old new test ci kind operator
+  IFS=$'\t' read -r _ file line old new test ci kind operator < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  local dir=$work/$id
+  make_copy "$dir"
 
   # The line may have moved since the draw, so fall back to a unique match.
   local target=$line
@@ -37,21 +71,16 @@ run_row() {
   fi
   awk -v at="$target" -v new="$new" 'FNR == at { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) new } { print }' \
     "$dir/$file" >"$dir/mutated" && mv "$dir/mutated" "$dir/$file"
-
-  local result name
-  IFS=: read -r build name seed prog <<<"$test"
-  if [ "$build" = unit ]; then
-    result=build/test/unit.$name.result
-  else
-    result=build/test/$build.$name.$seed${prog:+.$prog}.result
+  if cmp -s "$dir/$file" "$root/$file"; then
+    echo "not run (no change)" >"$dir/verdict"
+    return
   fi
-  make -C "$dir" --no-print-directory RUN_TIMEOUT="$timeout_s" "$result" >"$dir/make.log" 2>&1 || true
 
   local verdict
-  verdict=$(awk '{ print $1 }' "$dir/$result" 2>/dev/null || echo MISSING)
-  case $verdict in
+  verdict=$(run_test "$dir" "$test")
+  case ${verdict%% *} in
     FAIL)
-      if grep -q 'exit=0$' "$dir/$result"; then
+      if [[ $verdict == *exit=0 ]]; then
         echo "no kill (ended without a verdict)"
       else
         echo "killed"
@@ -60,7 +89,7 @@ run_row() {
     PASS) echo "survived" ;;
     BUILD) echo "no kill (build error)" ;;
     TIMEOUT) echo "no kill (time-out after ${timeout_s} s)" ;;
-    *) echo "not run ($verdict)" ;;
+    *) echo "not run (${verdict%% *})" ;;
   esac >"$dir/verdict"
 }
 
@@ -69,6 +98,10 @@ case ${1:-} in
   ci) ids=$(awk -F'\t' '!/^#/ && $7 == 1 { print $1 }' "$table") ;;
   run-row)
     run_row "$2"
+    exit 0
+    ;;
+  run-base)
+    run_base "$2"
     exit 0
     ;;
   "")
@@ -84,14 +117,27 @@ if [ -z "$ids" ]; then
   exit 0
 fi
 
-printf '%s\n' $ids | xargs -P "$jobs" -I{} "$0" run-row {}
+# Each distinct test also runs once on the unmutated RTL, in the same pool.
+tests=$(for id in $ids; do awk -F'\t' -v id="$id" '$1 == id { print $6 }' "$table"; done | sort -u)
+{
+  for test in $tests; do echo "run-base $test"; done
+  for id in $ids; do echo "run-row $id"; done
+} | xargs -P "$jobs" -L 1 "$0"
 
-# report
+# report, also kept in build/mutants/results.tsv
 killed=0
 other=0
+results=$work/results.tsv
+printf '# id\tfile:line\ttest\tkind\tverdict\n' >"$results"
 for id in $ids; do
+  test=$(awk -F'\t' -v id="$id" '$1 == id { print $6 }' "$table")
   verdict=$(cat "$work/$id/verdict" 2>/dev/null || echo "not run")
-  printf '%s\t%s\t%s\n' "$id" "$(awk -F'\t' -v id="$id" '$1 == id { print $2 ":" $3 "\t" $6 }' "$table")" "$verdict"
+  base=$(cat "$work/base/${test//:/.}/result" 2>/dev/null || echo MISSING)
+  if [ "$verdict" = killed ] && [ "${base%% *}" != PASS ]; then
+    verdict="not counted (unmutated run: ${base%% *})"
+  fi
+  printf '%s\t%s\t%s\n' "$id" "$(awk -F'\t' -v id="$id" '$1 == id { print $2 ":" $3 "\t" $6 "\t" $8 }' "$table")" "$verdict" |
+    tee -a "$results"
   if [ "$verdict" = killed ]; then
     killed=$((killed + 1))
   else
