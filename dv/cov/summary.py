@@ -55,7 +55,8 @@ def main(merged, runs_dir, exclusions_path):
         for item in point.get("S", point["l"]).split(","):
             first, _, last = item.partition("-")
             spans.update(range(int(first), int(last or first) + 1))
-        text = sources[name][int(point["l"]) - 1]
+        number = int(point["l"])
+        text = sources[name][number - 1] if number <= len(sources[name]) else ""
         rule = next((r for r in rules if r[0] == name and r[1] in text), None)
         is_branch = point.get("o") in BRANCH_KINDS
         if rule:
@@ -76,7 +77,7 @@ def main(merged, runs_dir, exclusions_path):
         branch_total, branch_hit = branches[name]
         total = [total[0] + line_hit, total[1] + line_total, total[2] + branch_hit, total[3] + branch_total]
         print(f"{name:24} {line_hit:6}/{line_total:<6} {100.0 * line_hit / max(line_total, 1):7.1f} "
-              f"{branch_hit:6}/{branch_total:<6} {100.0 * branch_hit / max(branch_total, 1):8.1f} "
+              f"{branch_hit:6}/{branch_total:<6} {(100.0 * branch_hit / branch_total) if branch_total else float("nan"):8.1f} "
               f"{sum(excluded[name]):9}")
 
     print("\nexclusions (points, reason)")
