@@ -77,7 +77,7 @@ def main(merged, runs_dir, exclusions_path):
         branch_total, branch_hit = branches[name]
         total = [total[0] + line_hit, total[1] + line_total, total[2] + branch_hit, total[3] + branch_total]
         print(f"{name:24} {line_hit:6}/{line_total:<6} {100.0 * line_hit / max(line_total, 1):7.1f} "
-              f"{branch_hit:6}/{branch_total:<6} {(100.0 * branch_hit / branch_total) if branch_total else float("nan"):8.1f} "
+              f"{branch_hit:6}/{branch_total:<6} {(100.0 * branch_hit / branch_total) if branch_total else float('nan'):8.1f} "
               f"{sum(excluded[name]):9}")
 
     print("\nexclusions (points, reason)")
