@@ -1,5 +1,5 @@
 # Synthesis of one top from a file list, with cell and timing reports
-lassign $argv top file_list sdc out_dir threads libs dont_use keep loop_from loop_through params
+lassign $argv top file_list sdc out_dir threads libs dont_use keep loop_from loop_through params stages
 
 # libraries
 foreach lib $libs {
@@ -42,7 +42,12 @@ set_thread_count $threads
 link_design $top
 read_sdc $sdc
 
-synthesize
+# The inner stages guide the equivalence check of the netlist.
+if {$stages ne ""} {
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 write_netlist $out_dir/$top.v
 
 # reports

@@ -23,10 +23,10 @@ SYN_THREADS ?= $(shell nproc)
 # $(call elab_cmd,<file list>,<top>)
 elab_cmd = $(SYN) lint --top $(2) --rules chip --no-latches --threads $(SYN_THREADS) -f $(1)
 
-# $(call synth_cmd,<file list>,<top>,<sdc>,<output folder>,<kept modules>,<loop from>,<loop through>,<parameters>)
+# $(call synth_cmd,<file list>,<top>,<sdc>,<output folder>,<kept modules>,<loop from>,<loop through>,<parameters>,<stages folder>)
 # Liberty files and barred cells come from SYNTH_LIBS and SYNTH_DONT_USE.
 synth_cmd = $(SYN) tools/synth.tcl $(2) $(1) $(3) $(4) $(SYN_THREADS) "$(SYNTH_LIBS)" \
-	"$(SYNTH_DONT_USE)" "$(5)" "$(6)" "$(7)" "$(8)"
+	"$(SYNTH_DONT_USE)" "$(5)" "$(6)" "$(7)" "$(8)" "$(9)"
 
 # router, run under the stock OpenROAD flow
 PNR_EXE := $(shell command -v laypnr)
@@ -34,3 +34,34 @@ PNR_EXE := $(shell command -v laypnr)
 # $(call pnr_cmd,<flow config>,<work folder>,<more variables>)
 pnr_cmd = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) \
 	OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(shell nproc) $(3)
+
+# equivalence check
+EQ := eqcheck
+EQ_THREADS ?= $(shell nproc)
+eq_comma := ,
+eq_space := $(eq_comma:,=) $(eq_comma:,=)
+
+# $(call ref_cmd,<file list>,<top>,<reference file>,<parameters>)
+ref_cmd = $(SYN) ref --top $(2) -o $(3) --findings $(3).findings --threads $(EQ_THREADS) \
+	$(addprefix -G,$(4)) -f $(1)
+
+# $(call equiv_job,<top>,<job file>,<wall seconds>)
+# The job reads in/ref.v, in/net.v and the synthesis stages in/stages, one
+# folder below the one it runs in, as the checker requires.
+equiv_job = printf '%s\n' \
+	"input_paths:" \
+	"  - ['in/ref.v', 'in/ref.v.boxes']" \
+	"  - ['in/net.v', 'in/ref.v.boxes']" \
+	"verilog_design1_top: '$(1)'" \
+	"verilog_design2_top: '$(1)'" \
+	"liberty_files: [$(subst $(eq_space),$(eq_comma) ,$(strip $(SYNTH_LIBS)))]" \
+	"mode: replace" \
+	"golden_x: free" \
+	"coarse_cells: true" \
+	"clock: ['clk']" \
+	"hints: ['in/stages']" \
+	"budget_wall_s: $(3)" \
+	"report_json: report.json" > $(2)
+
+# $(call equiv_cmd,<folder>,<job file>) exits 0 only on a proof
+equiv_cmd = cd $(1) && $(EQ) --config $(2)
