@@ -12,9 +12,10 @@ abc pdr
 [script]
 read_slang -I . rq_iq.v rq_iq_entry.v rq_sel.v rq_sel_age.v rq_iqsel_age_chk.sv iqsel_harness.sv --top iqsel_harness
 prep -top iqsel_harness
-order: delete c:chk.firm_request c:chk.grant_on_port c:chk.wait_bound
-firm: delete c:chk.oldest_grant c:chk.wait_bound
-bound: delete c:chk.oldest_grant c:chk.firm_request c:chk.grant_on_port
+order: delete c:chk.firm_request c:chk.grant_on_port c:chk.wait_bound c:chk.req_valid c:chk.ahead_bound
+firm: delete c:chk.oldest_grant c:chk.wait_bound c:chk.ahead_bound
+bound: delete c:chk.grant_on_port
+bound: chformal -assert2assume c:chk.oldest_grant c:chk.firm_request c:chk.req_valid
 flatten
 techmap
 opt -fast

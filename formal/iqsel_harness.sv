@@ -3,8 +3,7 @@ module iqsel_harness #(
     parameter NUM_ENTRIES = 8,
     parameter SPLIT = 0,
     parameter R5_SIZE = 2,
-    parameter R6_SIZE = 2,
-    parameter LOWEST_FREE = 0
+    parameter R6_SIZE = 2
 ) (
     input wire clk,
     input wire rq_flush,
@@ -222,19 +221,13 @@ module iqsel_harness #(
   reg write_ok;
   reg [RQ_CLASS_W-1:0] cls;
   reg [RQ_PORT_W-1:0] port;
-  reg [N-1:0] taken;
   always @* begin
     write_ok = 1'b1;
-    taken = {N{1'b0}};
     for (i = 0; i < RQ_SLOTS; i = i + 1)
       if (rq_stq_wr_valid[i]) begin
-        taken[rq_stq_wr_entry[i*EW+:EW]] = 1'b1;
         cls = rq_stq_wr_class[i*RQ_CLASS_W+:RQ_CLASS_W];
         port = rq_stq_wr_port[i*RQ_PORT_W+:RQ_PORT_W];
         if (!rq_iq_free_vec[rq_stq_wr_entry[i*EW+:EW]]) write_ok = 1'b0;
-        if (LOWEST_FREE != 0)
-          for (j = 0; j < N; j = j + 1)
-            if (j < rq_stq_wr_entry[i*EW+:EW] && rq_iq_free_vec[j] && !taken[j]) write_ok = 1'b0;
         for (j = 0; j < i; j = j + 1)
           if (rq_stq_wr_valid[j] && rq_stq_wr_entry[j*EW+:EW] == rq_stq_wr_entry[i*EW+:EW]) write_ok = 1'b0;
         case (cls)

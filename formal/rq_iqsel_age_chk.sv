@@ -52,6 +52,7 @@ module rq_iqsel_age_chk #(
   input wire [NP*ENTRY_W-1:0] rq_sel_is_entry;
 
   integer i;
+  integer j;
   integer e;
   integer x;
   integer p;
@@ -74,6 +75,18 @@ module rq_iqsel_age_chk #(
   reg [N-1:0] calm_q;
   reg [N*CNT_W-1:0] wait_next;
   reg [N-1:0] calm_next;
+
+  // entries written and neither killed nor seen free since, and those of
+  // them that may be unissued (a cancel can re-arm any entry that was taken)
+  reg [N-1:0] alive_q;
+  reg [N-1:0] cand_q;
+  reg [N-1:0] alive_next;
+  reg [N-1:0] cand_next;
+
+  // for each firm entry, the entries that were ahead of it on its port when
+  // it was written and are still valid and untaken
+  reg [N*N-1:0] ahead_q;
+  reg [N*N-1:0] ahead_next;
 
   // entry expected on each port in this cycle
   reg [NP-1:0] exp_valid_q;
@@ -108,6 +121,13 @@ module rq_iqsel_age_chk #(
     mask_next = mask_q;
     wait_next = wait_q;
     calm_next = calm_q;
+    alive_next = alive_q & ~rq_iq_free_vec;
+    for (e = 0; e < N; e = e + 1)
+      if (rq_flush || (mask_q[e*RQ_NUM_CKPT+:RQ_NUM_CKPT] & rq_ren_kill_vec) != {RQ_NUM_CKPT{1'b0}}) alive_next[e] = 1'b0;
+    cand_next = rq_rpl_cancel_vec != {VEC_W{1'b0}} ? alive_next : (cand_q & alive_next & ~rq_sel_take);
+    for (e = 0; e < N; e = e + 1)
+      for (x = 0; x < N; x = x + 1)
+        ahead_next[e*N+x] = ahead_q[e*N+x] && !rq_sel_take[x];
 
     // waiting, taken and killed firm entries
     for (e = 0; e < N; e = e + 1) begin
@@ -134,6 +154,14 @@ module rq_iqsel_age_chk #(
         mask_next[e*RQ_NUM_CKPT+:RQ_NUM_CKPT] = rq_stq_wr_mask[i*RQ_NUM_CKPT+:RQ_NUM_CKPT];
         wait_next[e*CNT_W+:CNT_W] = {CNT_W{1'b0}};
         calm_next[e] = 1'b1;
+        alive_next[e] = (rq_stq_wr_mask[i*RQ_NUM_CKPT+:RQ_NUM_CKPT] & rq_ren_kill_vec) == {RQ_NUM_CKPT{1'b0}};
+        cand_next[e] = alive_next[e];
+        for (x = 0; x < N; x = x + 1)
+          ahead_next[e*N+x] = cand_q[x] && !rq_iq_free_vec[x] && !rq_sel_take[x] && x != e &&
+              port_q[x*RQ_PORT_W+:RQ_PORT_W] == rq_stq_wr_port[i*RQ_PORT_W+:RQ_PORT_W];
+        for (j = 0; j < i; j = j + 1)
+          if (rq_stq_wr_valid[j] && rq_stq_wr_port[j*RQ_PORT_W+:RQ_PORT_W] == rq_stq_wr_port[i*RQ_PORT_W+:RQ_PORT_W])
+            ahead_next[e*N+rq_stq_wr_entry[j*ENTRY_W+:ENTRY_W]] = 1'b1;
       end
 
     // a grant of the oldest request goes on its port next cycle
@@ -155,6 +183,9 @@ module rq_iqsel_age_chk #(
       mask_q <= {N * RQ_NUM_CKPT{1'b0}};
       wait_q <= {N * CNT_W{1'b0}};
       calm_q <= {N{1'b0}};
+      alive_q <= {N{1'b0}};
+      cand_q <= {N{1'b0}};
+      ahead_q <= {N * N{1'b0}};
       exp_valid_q <= {NP{1'b0}};
       exp_entry_q <= {NP * ENTRY_W{1'b0}};
     end else begin
@@ -164,6 +195,9 @@ module rq_iqsel_age_chk #(
       mask_q <= mask_next;
       wait_q <= wait_next;
       calm_q <= calm_next;
+      alive_q <= alive_next;
+      cand_q <= cand_next;
+      ahead_q <= ahead_next;
       exp_valid_q <= exp_valid_next;
       exp_entry_q <= exp_entry_next;
     end
@@ -173,6 +207,23 @@ module rq_iqsel_age_chk #(
   reg oldest_taken;
   reg on_port;
   reg within_bound;
+  reg req_placed;
+  reg ahead_fits;
+  reg [CNT_W:0] ahead_sum;
+  always @* begin
+    req_placed = 1'b1;
+    ahead_fits = 1'b1;
+    for (e = 0; e < N; e = e + 1) begin
+      for (p = 0; p < NP; p = p + 1)
+        if (rq_iq_req[p*N+e]) begin
+          if (rq_iq_free_vec[e] || !cand_q[e] || port_q[e*RQ_PORT_W+:RQ_PORT_W] != p) req_placed = 1'b0;
+        end
+      ahead_sum = wait_q[e*CNT_W+:CNT_W];
+      for (x = 0; x < N; x = x + 1) ahead_sum = ahead_sum + ahead_q[e*N+x];
+      if (firm_q[e] && calm_q[e] && ahead_sum >= N) ahead_fits = 1'b0;
+    end
+  end
+
   always @* begin
     firm_requests = 1'b1;
     oldest_taken = 1'b1;
@@ -199,6 +250,10 @@ module rq_iqsel_age_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) oldest_taken);
   grant_on_port :
   assert property (@(posedge clk) disable iff (!rst_n) on_port);
+  req_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) req_placed);
+  ahead_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_fits);
   wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) within_bound);
 
