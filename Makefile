@@ -51,7 +51,7 @@ PNR_DIR := build/pnr
 include tools/tools.mk
 -include dv/tests/progs.mk
 
-.PHONY: all test unit compare lint elab synth pnr mutants mutants-ci progs clean FORCE
+.PHONY: all test unit compare lint elab synth pnr mutants mutants-ci progs formal clean FORCE
 .DELETE_ON_ERROR:
 
 all: lint test unit elab
@@ -214,6 +214,28 @@ mutants:
 
 mutants-ci:
 	@dv/mutants/run.sh ci
+
+# formal proofs with sby, one run per <file>.<task> of formal/, two at a time
+FORMAL_DIR := build/formal
+FORMAL_RUNS ?= fl.avec fl.pool_bmc iqsel.order iqsel.firm
+FORMAL_TIMEOUT ?= 280
+
+formal:
+	@mkdir -p $(FORMAL_DIR)
+	@rm -f $(foreach run,$(FORMAL_RUNS),$(FORMAL_DIR)/$(run).rc $(FORMAL_DIR)/$(run).log)
+	@echo $(FORMAL_RUNS) | tr ' ' '\n' | xargs -P 2 -I RUN sh -c '\
+		file=$$(echo RUN | cut -d. -f1); task=$$(echo RUN | cut -d. -f2); \
+		cd formal && timeout $(FORMAL_TIMEOUT) sby -f $$file.sby $$task -d ../$(FORMAL_DIR)/RUN \
+			> ../$(FORMAL_DIR)/RUN.log 2>&1; echo $$? > ../$(FORMAL_DIR)/RUN.rc'
+	@passed=0; failed=0; \
+	for run in $(FORMAL_RUNS); do \
+		if [ "$$(cat $(FORMAL_DIR)/$$run.rc 2>/dev/null)" = 0 ] && grep -q 'DONE (PASS' $(FORMAL_DIR)/$$run.log; then \
+			passed=$$((passed + 1)); verdict=PASS; \
+		else failed=$$((failed + 1)); verdict=FAIL; fi; \
+		echo "$$verdict $$run ($$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\))$$/\1/p' $(FORMAL_DIR)/$$run.log) s, log $(FORMAL_DIR)/$$run.log)"; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
 
 clean:
 	rm -rf build
