@@ -7,3 +7,4 @@ rtl/rq_sel_age.v
 dv/checkers/rq_iq_chk.sv
 dv/checkers/rq_sel_chk.sv
 dv/unit/tb_iqsel.sv
+-f formal/iqsel_sim.f
