@@ -51,7 +51,7 @@ PNR_DIR := build/pnr
 include tools/tools.mk
 -include dv/tests/progs.mk
 
-.PHONY: all test unit compare lint elab synth pnr mutants mutants-ci progs formal clean FORCE
+.PHONY: all test unit compare lint elab synth pnr equiv mutants mutants-ci progs formal clean FORCE
 .DELETE_ON_ERROR:
 
 all: lint test unit elab
@@ -188,19 +188,79 @@ synth:
 	@mkdir -p $(SYNTH_DIR)
 	$(call synth_cmd,$(call RTL_LIST,$(BUILD)),$(TOP),$(SYNTH_SDC),$(SYNTH_DIR),rq_iq rq_sel,u_sel/*,u_iq/*,)
 
-# Layout runs one block at a time, because the whole block is past 40,000
-# cells. rq_iq and rq_sel are laid out together in the syn/rq_iqsel.v
-# wrapper, and PNR_PARAMS can shrink them (NUM_ENTRIES=32).
-PNR_BLOCK ?= rq_iqsel
+# Layout runs block by block, because the whole design is past 40,000 cells.
+# PNR_BLOCKS is in order of run time. rq_iq and rq_sel are laid out together
+# in the syn/rq_iqsel.v wrapper, and PNR_PARAMS_<block> or PNR_PARAMS sets
+# parameters (NUM_ENTRIES=32 shrinks the pair).
+PNR_BLOCK ?=
+PNR_BLOCKS ?= $(if $(PNR_BLOCK),$(PNR_BLOCK),rq_bsy rq_rpl rq_stq rq_ren rq_fl rq_iqsel)
 PNR_PARAMS ?=
-PNR_WORK = $(PNR_DIR)/$(BUILD)/$(PNR_BLOCK)
+PNR_SPLIT_PARAMS = $(if $(filter split,$(BUILD)),SPLIT=1)
+PNR_PARAMS_rq_stq ?= $(PNR_SPLIT_PARAMS)
+PNR_PARAMS_rq_iqsel ?= $(PNR_SPLIT_PARAMS)
+PNR_WORK = $(PNR_DIR)/$(BUILD)/$*
+PNR_SUMMARIES = $(foreach block,$(PNR_BLOCKS),$(PNR_DIR)/$(BUILD)/$(block)/layout.txt)
 
 pnr:
+	@rm -f $(PNR_SUMMARIES)
+	@for block in $(PNR_BLOCKS); do $(MAKE) --no-print-directory pnr-$$block; done
+	@status=0; \
+	for summary in $(PNR_SUMMARIES); do \
+		if [ -f $$summary ]; then echo "== $$summary"; cat $$summary; \
+		else echo "== $$summary missing"; status=1; fi; \
+		grep -q '^result PASS' $$summary 2>/dev/null || status=1; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "pnr passed"; else echo "pnr failed"; exit 1; fi
+
+# A block passes with every net routed, no router violation and no negative
+# setup or hold slack at either corner.
+pnr-%:
+	@rm -rf $(PNR_WORK)
 	@mkdir -p $(PNR_WORK)
+	@date +%s > $(PNR_WORK)/start_time
 	@cp $(call RTL_LIST,$(BUILD)) $(PNR_WORK)/files.f
-	$(if $(filter rq_iqsel,$(PNR_BLOCK)),@echo syn/rq_iqsel.v >> $(PNR_WORK)/files.f)
-	$(call synth_cmd,$(PNR_WORK)/files.f,$(PNR_BLOCK),$(SYNTH_SDC),$(PNR_WORK),,,,$(PNR_PARAMS))
-	$(call pnr_cmd,syn/config.mk,$(PNR_WORK),DESIGN_NAME=$(PNR_BLOCK) SYNTH_NETLIST_FILES=$(abspath $(PNR_WORK)/$(PNR_BLOCK).v))
+	$(if $(filter rq_iqsel,$*),@echo syn/rq_iqsel.v >> $(PNR_WORK)/files.f)
+	$(call synth_cmd,$(PNR_WORK)/files.f,$*,$(SYNTH_SDC),$(PNR_WORK),,,,$(or $(PNR_PARAMS),$(PNR_PARAMS_$*)),$(abspath $(PNR_WORK)/stages))
+	$(call pnr_cmd,syn/config.mk,$(PNR_WORK),DESIGN_NAME=$* SYNTH_NETLIST_FILES=$(abspath $(PNR_WORK)/$*.v)) \
+		> $(PNR_WORK)/flow.log 2>&1 || { tail -n 20 $(PNR_WORK)/flow.log; exit 1; }
+	$(call pnr_cmd,syn/config.mk,$(PNR_WORK),DESIGN_NAME=$* run RUN_SCRIPT=$(abspath syn/pnr_report.tcl)) \
+		> $(PNR_WORK)/report.log 2>&1 || { tail -n 20 $(PNR_WORK)/report.log; exit 1; }
+	@summary=$(PNR_WORK)/layout.txt; \
+	echo "synthesis $$(head -n 1 $(PNR_WORK)/summary.txt)" >> $$summary; \
+	echo "parameters $(or $(PNR_PARAMS),$(PNR_PARAMS_$*),none)" >> $$summary; \
+	echo "run_time $$(( $$(date +%s) - $$(cat $(PNR_WORK)/start_time) )) s" >> $$summary; \
+	if awk '$$1 == "unrouted_nets" || $$1 == "drc_violations" { if ($$2 != 0) bad = 1 } \
+		$$2 ~ /_ws$$/ { if ($$3 < 0) bad = 1 } END { exit bad }' $$summary; \
+	then echo "result PASS" >> $$summary; else echo "result FAIL" >> $$summary; fi; \
+	cat $$summary
+
+# Equivalence of each routed netlist with its RTL, run in the block's equiv/
+# folder against the stages of the same synthesis run
+EQUIV_WALL ?= 900
+EQUIV_RESULTS = $(foreach block,$(PNR_BLOCKS),$(PNR_DIR)/$(BUILD)/$(block)/equiv/result)
+
+equiv:
+	@rm -f $(EQUIV_RESULTS)
+	@for block in $(PNR_BLOCKS); do $(MAKE) --no-print-directory equiv-$$block; done
+	@status=0; \
+	for result in $(EQUIV_RESULTS); do \
+		if [ -f $$result ]; then cat $$result; else echo "MISSING $$result"; status=1; fi; \
+		grep -qs '^PASS' $$result || status=1; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "equiv passed"; else echo "equiv failed"; exit 1; fi
+
+equiv-%:
+	@rm -rf $(PNR_WORK)/equiv
+	@mkdir -p $(PNR_WORK)/equiv/in
+	@cp -r $(PNR_WORK)/stages $(PNR_WORK)/equiv/in/stages
+	@cp $(PNR_WORK)/results/asap7/$*/base/6_final.v $(PNR_WORK)/equiv/in/net.v
+	$(call ref_cmd,$(PNR_WORK)/files.f,$*,$(PNR_WORK)/equiv/in/ref.v,$(or $(PNR_PARAMS),$(PNR_PARAMS_$*))) \
+		> $(PNR_WORK)/equiv/ref.log 2>&1 || { tail -n 20 $(PNR_WORK)/equiv/ref.log; exit 1; }
+	@$(call equiv_job,$*,$(PNR_WORK)/equiv/job.yaml,$(EQUIV_WALL))
+	@start=$$(date +%s); \
+	( $(call equiv_cmd,$(PNR_WORK)/equiv,job.yaml) ) > $(PNR_WORK)/equiv/equiv.log 2>&1; rc=$$?; \
+	if [ $$rc -eq 0 ]; then verdict=PASS; else verdict=FAIL; fi; \
+	echo "$$verdict $* exit=$$rc $$(( $$(date +%s) - start )) s" | tee $(PNR_WORK)/equiv/result
 
 # RTL line and branch coverage under Verilator, with the test plan's cover
 # points; the runs are listed in dv/cov/runs.list

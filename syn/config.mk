@@ -18,3 +18,8 @@ export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
+
+# timing repair
+# Hold is repaired to 20 ps above zero, because the fast corner lost a few
+# ps between the repair estimate and the routed parasitics (rst_n removal).
+export HOLD_SLACK_MARGIN = 20
