@@ -20,6 +20,4 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
 # timing repair
-# Hold is repaired to 20 ps above zero, because the fast corner lost a few
-# ps between the repair estimate and the routed parasitics (rst_n removal).
-export HOLD_SLACK_MARGIN = 20
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))post_cts.tcl
