@@ -3,6 +3,8 @@
 set -euo pipefail
 
 # Usage: dv/mutants/run.sh all | ci | <id>..
+# A row's test is build:test:seed[:program], unit:<bench>, eqy:<build> for a
+# row proved equivalent by prove.sh, or waived (reason in results.tsv).
 # A row is killed when its test fails at run time ($error, an assertion or
 # the watchdog) and the same test passes on the unmutated RTL. A build error,
 # a time-out or a run that ends without a verdict is no kill and is reported
@@ -10,7 +12,8 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/table.tsv
 work=$root/build/mutants
-timeout_s=${MUTANT_TIMEOUT:-900}
+timeout_s=${MUTANT_TIMEOUT:-300}
+log_limit_kb=${MUTANT_LOG_LIMIT_KB:-1048576}
 jobs=${JOBS:-$(nproc)}
 unset MAKEFLAGS MFLAGS MAKELEVEL
 
@@ -20,8 +23,11 @@ make_copy() {
   rm -rf "$dir"
   mkdir -p "$dir/build"
   cp -r "$root/rtl" "$dir/rtl"
-  for entry in Makefile tools dv syn; do
-    ln -s "$root/$entry" "$dir/$entry"
+  for entry in "$root"/*; do
+    case ${entry##*/} in
+      rtl | build) ;;
+      *) ln -s "$entry" "$dir/${entry##*/}" ;;
+    esac
   done
   [ -d "$root/build/progs" ] && ln -s "$root/build/progs" "$dir/build/progs"
   return 0
@@ -37,8 +43,17 @@ run_test() {
   else
     result=build/test/$build.$name.$seed${prog:+.$prog}.result
   fi
-  make -C "$dir" --no-print-directory RUN_TIMEOUT="$timeout_s" ${seed:+SEED=$seed} "$result" >"$dir/make.log" 2>&1 || true
-  if [ -f "$dir/$result" ]; then
+  # A bench that keeps running after a failed check can fill the disk, so the
+  # log is capped and a run that reaches the cap is no kill.
+  (
+    ulimit -f "$log_limit_kb"
+    make -C "$dir" --no-print-directory RUN_TIMEOUT="$timeout_s" ${seed:+SEED=$seed} "$result" >"$dir/make.log" 2>&1
+  ) || true
+  local log=${result%.result}.log
+  if [ -f "$dir/$log" ] && [ "$(du -k "$dir/$log" | cut -f1)" -ge "$log_limit_kb" ]; then
+    rm -f "$dir/$log"
+    echo LOGLIMIT
+  elif [ -f "$dir/$result" ]; then
     cat "$dir/$result"
   else
     echo MISSING
@@ -59,6 +74,22 @@ run_row() {
   IFS=$'\t' read -r _ file line old new test ci kind operator < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   local dir=$work/$id
   make_copy "$dir"
+
+  # rows proved equivalent are proved again, and waived rows are not run
+  case $test in
+    eqy:*)
+      if "$root/dv/mutants/prove.sh" "$id" "${test#eqy:}" >"$dir/prove.log" 2>&1; then
+        echo "equivalent" >"$dir/verdict"
+      else
+        echo "no kill (not proved equivalent)" >"$dir/verdict"
+      fi
+      return
+      ;;
+    waived)
+      echo "waived" >"$dir/verdict"
+      return
+      ;;
+  esac
 
   # The line may have moved since the draw, so fall back to a unique match.
   local target=$line
@@ -89,6 +120,7 @@ run_row() {
     PASS) echo "survived" ;;
     BUILD) echo "no kill (build error)" ;;
     TIMEOUT) echo "no kill (time-out after ${timeout_s} s)" ;;
+    LOGLIMIT) echo "no kill (log over ${log_limit_kb} KiB)" ;;
     *) echo "not run (${verdict%% *})" ;;
   esac >"$dir/verdict"
 }
@@ -118,7 +150,7 @@ if [ -z "$ids" ]; then
 fi
 
 # Each distinct test also runs once on the unmutated RTL, in the same pool.
-tests=$(for id in $ids; do awk -F'\t' -v id="$id" '$1 == id { print $6 }' "$table"; done | sort -u)
+tests=$(for id in $ids; do awk -F'\t' -v id="$id" '$1 == id && $6 !~ /^(eqy:|waived$)/ { print $6 }' "$table"; done | sort -u)
 {
   for test in $tests; do echo "run-base $test"; done
   for id in $ids; do echo "run-row $id"; done
@@ -126,6 +158,8 @@ tests=$(for id in $ids; do awk -F'\t' -v id="$id" '$1 == id { print $6 }' "$tabl
 
 # report, also kept in build/mutants/results.tsv
 killed=0
+equivalent=0
+waived=0
 other=0
 results=$work/results.tsv
 printf '# id\tfile:line\ttest\tkind\tverdict\n' >"$results"
@@ -138,11 +172,12 @@ for id in $ids; do
   fi
   printf '%s\t%s\t%s\n' "$id" "$(awk -F'\t' -v id="$id" '$1 == id { print $2 ":" $3 "\t" $6 "\t" $8 }' "$table")" "$verdict" |
     tee -a "$results"
-  if [ "$verdict" = killed ]; then
-    killed=$((killed + 1))
-  else
-    other=$((other + 1))
-  fi
+  case $verdict in
+    killed) killed=$((killed + 1)) ;;
+    equivalent) equivalent=$((equivalent + 1)) ;;
+    waived) waived=$((waived + 1)) ;;
+    *) other=$((other + 1)) ;;
+  esac
 done
-echo "$killed passed, $other failed"
+echo "$killed killed, $equivalent equivalent, $waived waived, $other not killed"
 [ "$other" -eq 0 ]
