@@ -148,6 +148,7 @@ module tb_fl;
     errors++;
     test_errors++;
     $error("cycle %0d: %s", cyc, msg);
+    if (errors >= 50) $fatal(1, "stopping after %0d errors", errors);
   endtask
 
   function automatic tagset_t expected_pool();

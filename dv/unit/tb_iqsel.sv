@@ -289,7 +289,8 @@ module tb_iqsel;
   task automatic fail(string msg);
     errors++;
     test_errors++;
-    if (test_errors <= 20) $error("cycle %0d: %s", cyc, msg);
+    $error("cycle %0d: %s", cyc, msg);
+    if (errors >= 50) $fatal(1, "stopping after %0d errors", errors);
   endtask
 
   function automatic bit pending(bit rdy, vec_t vec);
