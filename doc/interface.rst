@@ -205,6 +205,7 @@ store-address. A store is issued once, when both its sources are ready. An op
 is "on its port" in the cycle its valid is high, cycle T below, and the unit
 always takes it. ``rq_iss_ready[p]`` high in cycle N allows the block to
 present an op on port ``p`` in N+1. With ready low in N, valid is low in N+1.
+While a port's valid is low, its other issue outputs are 0.
 
 Each port takes the oldest op bound to it whose sources are ready or
 speculatively ready. Alu ops are bound to one of ports 0 to 3 at dispatch by a
