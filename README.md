@@ -14,28 +14,28 @@ queue into regions that compare 5, 6 and 7 bits and steers each op by the
 widest tag it still waits for.
 
 ```
- dispatch (4 slots)
+ dispatch, 4 slots
         |
-  +-----v------+   +--------+
-  | rq_ren     |<--| rq_fl  |  free list, 16-tag buffer,
-  | skid, RN1, |   +--------+  allocation vectors
-  | RN2, map,  |   +--------+
-  | checkpoints|-->| rq_bsy |  busy table, 8 set ports
-  +-----+------+   +---+----+
-        | rename report |
-  +-----v---------------v--+
-  | rq_stq  DS: width class, region, entry, port  |
-  +-----+------------------+
+  +-----v-------+   +--------+
+  | rq_ren      |<--| rq_fl  |  free list, 16-tag buffer,
+  | skid, RN1,  |   +--------+  allocation vectors
+  | RN2, map,   |   +--------+
+  | checkpoints |-->| rq_bsy |  busy table, 8 set ports
+  +-----+-------+   +---+----+
+        | rename        | ready bits
+  +-----v---------------v------------------------+
+  | rq_stq  DS: width class, region, entry, port |
+  +-----+----------------------------------------+
         | up to 4 writes
-  +-----v------+   +--------+      8 tag buses
-  | rq_iq      |<->| rq_sel |----> (4 fast, mul, load hit,
-  | 64 entries |   | age    |       divide, refill)
-  | CAM, store |   | matrix |
-  +------------+   +---+----+
-                       | 6 issue ports, kill
-                   +---v----+
-                   | rq_rpl | load shadow, cancel, confirm
-                   +--------+
+  +-----v-------+   +--------+     8 tag buses
+  | rq_iq       |<->| rq_sel |---> (4 fast, multiply, load hit,
+  | 64 entries, |   | age    |      divide, refill)
+  | CAM, store  |   | matrix |
+  +-------------+   +---+----+
+                        | 6 issue ports, kills
+                    +---v----+
+                    | rq_rpl |  load shadow, cancel, confirm
+                    +--------+
 ```
 
 ## Features
@@ -67,16 +67,15 @@ in [doc/design_review.rst](doc/design_review.rst).
 | Command | What it does |
 | --- | --- |
 | `make test BUILD=full SEED=3 TEST=chain` | one top-level test |
+| `make test BUILD=split TEST=mix` | the independent-mix rate in the split build |
 | `make test BUILD=split TEST=spike_prog PROG=qsort` | one program, checked against the ISA simulator's commit log |
 | `make test` | the whole top-level regression in both builds |
+| `make compare` | every program in both builds, cycle counts and per-region stalls |
 | `make unit` | unit testbenches of `rq_fl` and of `rq_iq` with `rq_sel` |
 | `make lint`, `make elab` | Verilator and slang lint, and the synthesis tool's structural checks |
-| `make synth BUILD=full` | full-size synthesis at 400 MHz, ASAP7 slow corner |
-| `make test BUILD=split TEST=mix` | the independent-mix rate in the split build |
-| `make compare` | every program in both builds, cycle counts and per-region stalls |
 | `make formal` | the proofs listed in [formal/README.rst](formal/README.rst) |
 | `make mutants-ci` | the planted test bugs of [dv/mutants/table.tsv](dv/mutants/table.tsv) that CI runs |
-| `make synth BUILD=split` | the same for the split build |
+| `make synth BUILD=full`, `make synth BUILD=split` | full-size synthesis at 400 MHz, ASAP7 slow corner |
 | `make pnr BUILD=full` | layout block by block, outside CI (see [syn/README.rst](syn/README.rst)) |
 | `make equiv BUILD=full` | equivalence check of every routed block against its RTL, outside CI |
 
