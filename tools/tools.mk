@@ -65,3 +65,9 @@ equiv_job = printf '%s\n' \
 
 # $(call equiv_cmd,<folder>,<job file>) exits 0 only on a proof
 equiv_cmd = cd $(1) && $(EQ) --config $(2)
+
+# $(call sim_define,<name>) defines a macro for the sources
+sim_define = +define+$(1)
+
+# A netlist runs on the kit's cell models with their timing paths and checks off.
+SIM_NETLIST_OPTS := -nospecify --timescale 1ns/1ps
