@@ -51,7 +51,7 @@ PNR_DIR := build/pnr
 include tools/tools.mk
 -include dv/tests/progs.mk
 
-.PHONY: all test unit compare lint elab synth pnr equiv mutants mutants-ci progs formal clean FORCE
+.PHONY: all test unit gls compare lint elab synth pnr equiv mutants mutants-ci progs formal clean FORCE
 .DELETE_ON_ERROR:
 
 all: lint test unit elab
@@ -187,6 +187,38 @@ elab:
 synth:
 	@mkdir -p $(SYNTH_DIR)
 	$(call synth_cmd,$(call RTL_LIST,$(BUILD)),$(TOP),$(SYNTH_SDC),$(SYNTH_DIR),rq_iq rq_sel,u_sel/*,u_iq/*,)
+
+# Gate-level runs of the full-build netlist on the kit's cell models. Every
+# register starts at X, and the register-state invariant is left out because a
+# netlist has none of the internal names it reads. A netlist newer than the RTL
+# is reused.
+GLS_DIR := build/gls
+GLS_NETLIST := build/synth/full/$(TOP).v
+GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_TESTS = $(or $(TEST),chain reset_mid)
+GLS_RUNS = $(foreach test,$(GLS_TESTS),full.$(test).$(SEED))
+GLS_FILES = $(SIM_NETLIST_OPTS) $(call sim_define,RQ_GATE_LEVEL) $(GLS_NETLIST) \
+	$(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(GLS_CELL_DIR)/empty.v -f $(GLS_DIR)/tb.f
+
+$(GLS_NETLIST): rtl/rq_full.f $(wildcard rtl/*.v rtl/*.vh rtl/full/*) $(SYNTH_SDC)
+	@$(MAKE) --no-print-directory synth BUILD=full
+
+# the testbench without the checkers bound into the RTL units
+$(GLS_DIR)/tb.f: dv/tb.f
+	@mkdir -p $(GLS_DIR)
+	@sed '/checkers\.f/d' dv/tb.f > $@
+
+$(GLS_DIR)/%.result: TEST_DIR := $(GLS_DIR)
+$(GLS_DIR)/%.result: $(GLS_DIR)/tb.f FORCE
+	$(eval fields := $(subst ., ,$*))
+	$(call run_sim,$*,$(word 2,$(fields)),$(GLS_FILES),tb,$(word 3,$(fields)),,+TEST=$(word 2,$(fields)),)
+
+gls: TEST_DIR := $(GLS_DIR)
+gls: $(GLS_NETLIST)
+	@grep -s ' cells' build/synth/full/summary.txt || true
+	@rm -f $(foreach run,$(GLS_RUNS),$(GLS_DIR)/$(run).result)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach run,$(GLS_RUNS),$(GLS_DIR)/$(run).result) || true
+	$(call summarize,$(GLS_RUNS))
 
 # Layout runs block by block, because the whole design is past 40,000 cells.
 # PNR_BLOCKS is in order of run time. rq_iq and rq_sel are laid out together

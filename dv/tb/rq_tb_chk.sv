@@ -72,6 +72,15 @@ module rq_tb_chk;
       fail($sformatf("output active in reset: ready %b report %b issue %b kill %b events %h", ready, rpt_valid, iss_valid, kill, events));
   endtask
 
+  // Data outputs may be X while their valid is low, so only the valids, ready, kills and
+  // events are checked here.
+  task automatic check_known(logic ready, logic [3:0] rpt_valid, logic [5:0] iss_valid,
+                             logic [5:0] kill, logic [15:0] events);
+    if ($isunknown({ready, rpt_valid, iss_valid, kill, events}))
+      fail($sformatf("unknown control output: ready %b report %b issue %b kill %b events %b",
+                     ready, rpt_valid, iss_valid, kill, events));
+  endtask
+
   task automatic watchdog(bit busy, bit progress);
     if (progress || !busy) idle_cycles = 0;
     else idle_cycles++;

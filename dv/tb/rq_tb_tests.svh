@@ -113,7 +113,12 @@
   endtask
 
   function automatic int free_tags();
+`ifdef RQ_GATE_LEVEL
+    $fatal(1, "free_tags reads the free list, which a netlist does not name");
+    return 0;
+`else
     return $countones(dut.u_fl.rq_fl_pool_vec);
+`endif
   endfunction
 
   function automatic bit spec_on_port();

@@ -165,6 +165,7 @@ module tb;
   int last_flush = -100;
   int last_commit_prog = -1;
   int errors;
+  bit released;
   bit debug = $test$plusargs("DEBUG");
 
   // previous-cycle values for the event and handshake checks
@@ -257,6 +258,7 @@ module tb;
     @(posedge clk);
     #1;
     rst_n = 1;
+    released = 1;
     cycle++;
     cycle0 = cycle;
     ready_prev = 0;
@@ -272,6 +274,17 @@ module tb;
     return {rq_evt_renamed, rq_evt_issued, rq_evt_stall_region, rq_evt_stall_tags,
             rq_evt_stall_recover, rq_evt_replay, rq_evt_mispredict, rq_evt_flush};
   endfunction
+
+  // control outputs known after reset
+  always @(negedge clk)
+    if (released && rst_n)
+      u_chk.check_known(rq_disp_ready, rq_rpt_valid, rq_iss_valid, rq_iss_kill,
+                        {rq_evt_renamed, rq_evt_issued, rq_evt_stall_region, rq_evt_stall_tags,
+                         rq_evt_stall_recover, rq_evt_replay, rq_evt_mispredict, rq_evt_flush});
+
+`ifdef RQ_GATE_LEVEL
+  initial $display("NOTE register-state invariant off: no internal names in a netlist");
+`endif
 
   function automatic bit ops_in_flight();
     return u_cmt.rob.size() != 0 || u_ref.pending.size() != 0;
@@ -316,8 +329,10 @@ module tb;
     u_chk.check_ports(ready_prev, rq_iss_valid, rq_rpt_valid, rq_cmt_valid);
     check_events(since_reset);
     check_ready(since_reset);
+`ifndef RQ_GATE_LEVEL
     if (since_reset >= 3 && cycle > last_flush + 3)
       u_chk.check_tags(dut.u_fl.rq_fl_pool_vec, dut.u_ren.rq_ren_map_q, u_ref.rn2_writers());
+`endif
     take_ops();
     if (measuring) begin
       window_renamed += $countones(rq_rpt_valid);
