@@ -78,6 +78,7 @@ in [doc/design_review.rst](doc/design_review.rst).
 | `make synth BUILD=full`, `make synth BUILD=split` | full-size synthesis at 400 MHz, ASAP7 slow corner |
 | `make pnr BUILD=full` | layout block by block, outside CI (see [syn/README.rst](syn/README.rst)) |
 | `make equiv BUILD=full` | equivalence check of every routed block against its RTL, outside CI |
+| `make gls` | the chain and reset_mid tests on the synthesized full-build netlist, started from X |
 
 The tools and their versions are listed in [tools/README.rst](tools/README.rst).
 
@@ -139,6 +140,10 @@ with no unrouted net and no router DRC violation, by `make pnr BUILD=full`.
 | `rq_stq` | 10,096 | +220.3 / +757.4 ps | +94.5 / +22.9 ps |
 | `rq_rpl` | 860 | +734.1 / +1,004.6 ps | +71.9 / +19.8 ps |
 
+`make gls` ran the chain and reset_mid tests on the synthesized full-build
+netlist (179,145 cells) from an all-X start. Both passed, and no control
+output was X or Z in any cycle after reset.
+
 Each port has a maximum input and output delay of 600 ps and a minimum of
 30 ps. `make equiv BUILD=full` proved every routed block's netlist equal to
 its RTL. Only the router's own DRC was checked on the layouts.
@@ -167,6 +172,6 @@ its RTL. Only the router's own DRC was checked on the layouts.
   every test. It is probably equivalent at the block's ports, because the
   field is read only with a valid slot, but the equivalence proof timed out.
   Two other rows are waived with reasons in the table.
-- Not run yet: a gate-level run of the synthesized netlist from unknown
-  state, the split build's layout, and the proofs at 8 entries in the split
-  build.
+- Not run yet: a gate-level run of the split build's netlist, the split
+  build's layout, the proofs at 8 entries in the split build, and a DRC or
+  LVS deck beyond the router's own checks.
