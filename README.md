@@ -140,6 +140,15 @@ with no unrouted net and no router DRC violation, by `make pnr BUILD=full`.
 | `rq_stq` | 10,096 | +220.3 / +757.4 ps | +94.5 / +22.9 ps |
 | `rq_rpl` | 860 | +734.1 / +1,004.6 ps | +71.9 / +19.8 ps |
 
+`make pnr BUILD=split` routed the split build the same way, with no unrouted
+net, no router DRC violation and no negative slack. Only two blocks differ
+from the full build.
+
+| Block, split build | Cells after layout | Setup slack WC / BC | Hold slack WC / BC |
+| --- | --- | --- | --- |
+| `rq_iq` + `rq_sel` | 159,821 | +256.9 / +953.7 ps | +68.0 / +16.3 ps |
+| `rq_stq` | 9,208 | +191.1 / +742.7 ps | +83.2 / +23.7 ps |
+
 `make gls` ran the chain and reset_mid tests on the synthesized full-build
 netlist (179,145 cells) from an all-X start. Both passed, and no control
 output was X or Z in any cycle after reset.
@@ -172,6 +181,6 @@ its RTL. Only the router's own DRC was checked on the layouts.
   every test. It is probably equivalent at the block's ports, because the
   field is read only with a valid slot, but the equivalence proof timed out.
   Two other rows are waived with reasons in the table.
-- Not run yet: a gate-level run of the split build's netlist, the split
-  build's layout, the proofs at 8 entries in the split build, and a DRC or
+- Not run yet: a gate-level run and the equivalence check of the split
+  build's netlists, the proofs at 8 entries in the split build, and a DRC or
   LVS deck beyond the router's own checks.
