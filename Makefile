@@ -222,7 +222,7 @@ gls: $(GLS_NETLIST)
 
 # Layout runs block by block, because the whole design is past 40,000 cells.
 # PNR_BLOCKS is in order of run time. rq_iq and rq_sel are laid out together
-# in the syn/rq_iqsel.v wrapper, and PNR_PARAMS_<block> or PNR_PARAMS sets
+# in the rq_iqsel wrapper, and PNR_PARAMS_<block> or PNR_PARAMS sets
 # parameters (NUM_ENTRIES=32 shrinks the pair).
 PNR_BLOCK ?=
 PNR_BLOCKS ?= $(if $(PNR_BLOCK),$(PNR_BLOCK),rq_bsy rq_rpl rq_stq rq_ren rq_fl rq_iqsel)
@@ -251,7 +251,6 @@ pnr-%:
 	@mkdir -p $(PNR_WORK)
 	@date +%s > $(PNR_WORK)/start_time
 	@cp $(call RTL_LIST,$(BUILD)) $(PNR_WORK)/files.f
-	$(if $(filter rq_iqsel,$*),@echo syn/rq_iqsel.v >> $(PNR_WORK)/files.f)
 	$(call synth_cmd,$(PNR_WORK)/files.f,$*,$(SYNTH_SDC),$(PNR_WORK),,,,$(or $(PNR_PARAMS),$(PNR_PARAMS_$*)),$(abspath $(PNR_WORK)/stages))
 	$(call pnr_cmd,syn/config.mk,$(PNR_WORK),DESIGN_NAME=$* SYNTH_NETLIST_FILES=$(abspath $(PNR_WORK)/$*.v)) \
 		> $(PNR_WORK)/flow.log 2>&1 || { tail -n 20 $(PNR_WORK)/flow.log; exit 1; }

@@ -10,4 +10,5 @@ rtl/rq_rpl.v
 rtl/rq_stq_pick.v
 rtl/rq_iq_entry.v
 rtl/rq_sel_age.v
+rtl/rq_iqsel.v
 rtl/rq_top.v

@@ -1,4 +1,4 @@
-// Wakeup and select units together, as one layout block
+// Wakeup and select units with their wiring
 module rq_iqsel #(
     parameter NUM_ENTRIES = 64,
     parameter SPLIT = 0,
