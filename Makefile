@@ -186,7 +186,7 @@ elab:
 # full-size synthesis, with rq_iq and rq_sel kept for the loop report
 synth:
 	@mkdir -p $(SYNTH_DIR)
-	$(call synth_cmd,$(call RTL_LIST,$(BUILD)),$(TOP),$(SYNTH_SDC),$(SYNTH_DIR),rq_iq rq_sel,u_sel/*,u_iq/*,)
+	$(call synth_cmd,$(call RTL_LIST,$(BUILD)),$(TOP),$(SYNTH_SDC),$(SYNTH_DIR),rq_iq rq_sel,u_iqsel.u_sel/*,u_iqsel.u_iq/*,)
 
 # Gate-level runs of the full-build netlist on the kit's cell models. Every
 # register starts at X, and the register-state invariant is left out because a

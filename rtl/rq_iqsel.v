@@ -51,6 +51,8 @@ module rq_iqsel #(
 
   `include "rq_defs.vh"
 
+  localparam ENTRY_W = (NUM_ENTRIES > 1) ? $clog2(NUM_ENTRIES) : 1;
+
   input wire clk;
   input wire rst_n;
   input wire rq_flush;
@@ -60,7 +62,7 @@ module rq_iqsel #(
   input wire [RQ_NUM_SHADOW-1:0] rq_rpl_confirm_vec;
   input wire [2-1:0] rq_rpl_slot;
   input wire [RQ_SLOTS-1:0] rq_stq_wr_valid;
-  input wire [RQ_SLOTS*RQ_ENTRY_W-1:0] rq_stq_wr_entry;
+  input wire [RQ_SLOTS*ENTRY_W-1:0] rq_stq_wr_entry;
   input wire [RQ_SLOTS*RQ_PORT_W-1:0] rq_stq_wr_port;
   input wire [RQ_SLOTS*RQ_CLASS_W-1:0] rq_stq_wr_class;
   input wire [2*RQ_SLOTS*RQ_TAG_W-1:0] rq_stq_wr_src_tag;
@@ -101,7 +103,7 @@ module rq_iqsel #(
   wire [NUM_ENTRIES*RQ_NUM_SHADOW-1:0] rq_iq_vec;
   wire [NUM_ENTRIES-1:0] rq_iq_block;
   wire [NUM_ENTRIES-1:0] rq_sel_take;
-  wire [RQ_NUM_PORTS*RQ_ENTRY_W-1:0] rq_sel_is_entry;
+  wire [RQ_NUM_PORTS*ENTRY_W-1:0] rq_sel_is_entry;
 
   rq_iq #(
       .NUM_ENTRIES(NUM_ENTRIES),

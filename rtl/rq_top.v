@@ -167,16 +167,8 @@ module rq_top (
   wire [RQ_NUM_ENTRIES-1:0] rq_iq_free_vec;
   wire [RQ_NUM_PORTS*RQ_CNT_W-1:0] rq_iq_port_cnt;
 
-  // wakeup-select loop
-  wire [RQ_NUM_PORTS*RQ_NUM_ENTRIES-1:0] rq_iq_req;
-  wire [RQ_NUM_ENTRIES*RQ_TAG_W-1:0] rq_iq_wake_tag;
-  wire [RQ_NUM_ENTRIES*RQ_NUM_SHADOW-1:0] rq_iq_vec;
-  wire [RQ_NUM_ENTRIES-1:0] rq_iq_block;
-  wire [RQ_NUM_ENTRIES-1:0] rq_sel_take;
-
   // issue-stage store read
   wire [RQ_NUM_PORTS-1:0] rq_sel_is_valid;
-  wire [RQ_NUM_PORTS*RQ_ENTRY_W-1:0] rq_sel_is_entry;
   wire [RQ_NUM_PORTS*RQ_NUM_SHADOW-1:0] rq_sel_is_vec;
   wire [RQ_NUM_PORTS*RQ_CLASS_W-1:0] rq_iq_is_class;
   wire [RQ_NUM_PORTS*RQ_TAG_W-1:0] rq_iq_is_rd_tag;
@@ -331,13 +323,13 @@ module rq_top (
       .rq_evt_stall_region(rq_evt_stall_region)
   );
 
-  // queue array and wakeup
-  rq_iq #(
+  // queue, wakeup and select
+  rq_iqsel #(
       .NUM_ENTRIES(RQ_NUM_ENTRIES),
       .SPLIT(RQ_SPLIT),
       .R5_SIZE(RQ_R5_SIZE),
       .R6_SIZE(RQ_R6_SIZE)
-  ) u_iq (
+  ) u_iqsel (
       .clk(clk),
       .rst_n(rst_n),
       .rq_flush(rq_flush),
@@ -345,11 +337,7 @@ module rq_top (
       .rq_ren_clear_vec(rq_ren_clear_vec),
       .rq_rpl_cancel_vec(rq_rpl_cancel_vec),
       .rq_rpl_confirm_vec(rq_rpl_confirm_vec),
-      .rq_sel_wk_valid(rq_sel_wk_valid),
-      .rq_sel_wk_tag(rq_sel_wk_tag),
-      .rq_sel_wk_vec(rq_sel_wk_vec),
-      .rq_sel_ewk_valid(rq_sel_ewk_valid),
-      .rq_sel_ewk_tag(rq_sel_ewk_tag),
+      .rq_rpl_slot(rq_rpl_slot),
       .rq_stq_wr_valid(rq_stq_wr_valid),
       .rq_stq_wr_entry(rq_stq_wr_entry),
       .rq_stq_wr_port(rq_stq_wr_port),
@@ -362,54 +350,22 @@ module rq_top (
       .rq_stq_wr_mask(rq_stq_wr_mask),
       .rq_stq_wr_ckpt(rq_stq_wr_ckpt),
       .rq_stq_wr_payload(rq_stq_wr_payload),
+      .rq_iss_ready(rq_iss_ready),
+      .rq_div_wb_valid(rq_div_wb_valid),
+      .rq_div_wb_tag(rq_div_wb_tag),
+      .rq_refill_valid(rq_refill_valid),
+      .rq_refill_tag(rq_refill_tag),
       .rq_iq_free_vec(rq_iq_free_vec),
       .rq_iq_port_cnt(rq_iq_port_cnt),
-      .rq_iq_req(rq_iq_req),
-      .rq_iq_wake_tag(rq_iq_wake_tag),
-      .rq_iq_vec(rq_iq_vec),
-      .rq_iq_block(rq_iq_block),
-      .rq_sel_take(rq_sel_take),
       .rq_sel_is_valid(rq_sel_is_valid),
-      .rq_sel_is_entry(rq_sel_is_entry),
+      .rq_sel_is_vec(rq_sel_is_vec),
       .rq_iq_is_class(rq_iq_is_class),
       .rq_iq_is_rd_tag(rq_iq_is_rd_tag),
       .rq_iq_is_rs1_tag(rq_iq_is_rs1_tag),
       .rq_iq_is_rs2_tag(rq_iq_is_rs2_tag),
       .rq_iq_is_mask(rq_iq_is_mask),
       .rq_iq_is_ckpt(rq_iq_is_ckpt),
-      .rq_iq_is_payload(rq_iq_is_payload)
-  );
-
-  // select, issue registers and fixed-latency buses
-  rq_sel #(
-      .NUM_ENTRIES(RQ_NUM_ENTRIES)
-  ) u_sel (
-      .clk(clk),
-      .rst_n(rst_n),
-      .rq_flush(rq_flush),
-      .rq_ren_kill_vec(rq_ren_kill_vec),
-      .rq_ren_clear_vec(rq_ren_clear_vec),
-      .rq_rpl_cancel_vec(rq_rpl_cancel_vec),
-      .rq_rpl_confirm_vec(rq_rpl_confirm_vec),
-      .rq_rpl_slot(rq_rpl_slot),
-      .rq_stq_wr_valid(rq_stq_wr_valid),
-      .rq_stq_wr_entry(rq_stq_wr_entry),
-      .rq_iq_req(rq_iq_req),
-      .rq_iq_wake_tag(rq_iq_wake_tag),
-      .rq_iq_vec(rq_iq_vec),
-      .rq_iq_block(rq_iq_block),
-      .rq_sel_take(rq_sel_take),
-      .rq_iss_ready(rq_iss_ready),
-      .rq_sel_is_valid(rq_sel_is_valid),
-      .rq_sel_is_entry(rq_sel_is_entry),
-      .rq_sel_is_vec(rq_sel_is_vec),
-      .rq_iq_is_class(rq_iq_is_class),
-      .rq_iq_is_rd_tag(rq_iq_is_rd_tag),
-      .rq_iq_is_mask(rq_iq_is_mask),
-      .rq_div_wb_valid(rq_div_wb_valid),
-      .rq_div_wb_tag(rq_div_wb_tag),
-      .rq_refill_valid(rq_refill_valid),
-      .rq_refill_tag(rq_refill_tag),
+      .rq_iq_is_payload(rq_iq_is_payload),
       .rq_sel_wk_valid(rq_sel_wk_valid),
       .rq_sel_wk_tag(rq_sel_wk_tag),
       .rq_sel_wk_vec(rq_sel_wk_vec),

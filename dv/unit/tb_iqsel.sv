@@ -58,8 +58,6 @@ module tb_iqsel;
   wire [N-1:0] rq_iq_free_vec;
   wire [NP*RQ_CNT_W-1:0] rq_iq_port_cnt;
   wire [NP*N-1:0] rq_iq_req;
-  wire [N*TW-1:0] rq_iq_wake_tag;
-  wire [N*VW-1:0] rq_iq_vec;
   wire [N-1:0] rq_iq_block;
   wire [N-1:0] rq_sel_take;
   wire [NP-1:0] rq_sel_is_valid;
@@ -74,12 +72,12 @@ module tb_iqsel;
   wire [NP*RQ_PAYLOAD_W-1:0] rq_iq_is_payload;
   wire [NP-1:0] rq_evt_issued;
 
-  rq_iq #(
+  rq_iqsel #(
       .NUM_ENTRIES(N),
       .SPLIT(SPLIT),
       .R5_SIZE(RQ_R5_SIZE),
       .R6_SIZE(RQ_R6_SIZE)
-  ) u_iq (
+  ) u_iqsel (
       .clk(clk),
       .rst_n(rst_n),
       .rq_flush(rq_flush),
@@ -87,11 +85,7 @@ module tb_iqsel;
       .rq_ren_clear_vec(rq_ren_clear_vec),
       .rq_rpl_cancel_vec(rq_rpl_cancel_vec),
       .rq_rpl_confirm_vec(rq_rpl_confirm_vec),
-      .rq_sel_wk_valid(rq_sel_wk_valid),
-      .rq_sel_wk_tag(rq_sel_wk_tag),
-      .rq_sel_wk_vec(rq_sel_wk_vec),
-      .rq_sel_ewk_valid(rq_sel_ewk_valid),
-      .rq_sel_ewk_tag(rq_sel_ewk_tag),
+      .rq_rpl_slot(rq_rpl_slot),
       .rq_stq_wr_valid(rq_stq_wr_valid),
       .rq_stq_wr_entry(rq_stq_wr_entry),
       .rq_stq_wr_port(rq_stq_wr_port),
@@ -104,53 +98,22 @@ module tb_iqsel;
       .rq_stq_wr_mask(rq_stq_wr_mask),
       .rq_stq_wr_ckpt(rq_stq_wr_ckpt),
       .rq_stq_wr_payload(rq_stq_wr_payload),
+      .rq_iss_ready(rq_iss_ready),
+      .rq_div_wb_valid(rq_div_wb_valid),
+      .rq_div_wb_tag(rq_div_wb_tag),
+      .rq_refill_valid(rq_refill_valid),
+      .rq_refill_tag(rq_refill_tag),
       .rq_iq_free_vec(rq_iq_free_vec),
       .rq_iq_port_cnt(rq_iq_port_cnt),
-      .rq_iq_req(rq_iq_req),
-      .rq_iq_wake_tag(rq_iq_wake_tag),
-      .rq_iq_vec(rq_iq_vec),
-      .rq_iq_block(rq_iq_block),
-      .rq_sel_take(rq_sel_take),
       .rq_sel_is_valid(rq_sel_is_valid),
-      .rq_sel_is_entry(rq_sel_is_entry),
+      .rq_sel_is_vec(rq_sel_is_vec),
       .rq_iq_is_class(rq_iq_is_class),
       .rq_iq_is_rd_tag(rq_iq_is_rd_tag),
       .rq_iq_is_rs1_tag(rq_iq_is_rs1_tag),
       .rq_iq_is_rs2_tag(rq_iq_is_rs2_tag),
       .rq_iq_is_mask(rq_iq_is_mask),
       .rq_iq_is_ckpt(rq_iq_is_ckpt),
-      .rq_iq_is_payload(rq_iq_is_payload)
-  );
-
-  rq_sel #(
-      .NUM_ENTRIES(N)
-  ) u_sel (
-      .clk(clk),
-      .rst_n(rst_n),
-      .rq_flush(rq_flush),
-      .rq_ren_kill_vec(rq_ren_kill_vec),
-      .rq_ren_clear_vec(rq_ren_clear_vec),
-      .rq_rpl_cancel_vec(rq_rpl_cancel_vec),
-      .rq_rpl_confirm_vec(rq_rpl_confirm_vec),
-      .rq_rpl_slot(rq_rpl_slot),
-      .rq_stq_wr_valid(rq_stq_wr_valid),
-      .rq_stq_wr_entry(rq_stq_wr_entry),
-      .rq_iq_req(rq_iq_req),
-      .rq_iq_wake_tag(rq_iq_wake_tag),
-      .rq_iq_vec(rq_iq_vec),
-      .rq_iq_block(rq_iq_block),
-      .rq_sel_take(rq_sel_take),
-      .rq_iss_ready(rq_iss_ready),
-      .rq_sel_is_valid(rq_sel_is_valid),
-      .rq_sel_is_entry(rq_sel_is_entry),
-      .rq_sel_is_vec(rq_sel_is_vec),
-      .rq_iq_is_class(rq_iq_is_class),
-      .rq_iq_is_rd_tag(rq_iq_is_rd_tag),
-      .rq_iq_is_mask(rq_iq_is_mask),
-      .rq_div_wb_valid(rq_div_wb_valid),
-      .rq_div_wb_tag(rq_div_wb_tag),
-      .rq_refill_valid(rq_refill_valid),
-      .rq_refill_tag(rq_refill_tag),
+      .rq_iq_is_payload(rq_iq_is_payload),
       .rq_sel_wk_valid(rq_sel_wk_valid),
       .rq_sel_wk_tag(rq_sel_wk_tag),
       .rq_sel_wk_vec(rq_sel_wk_vec),
@@ -158,6 +121,12 @@ module tb_iqsel;
       .rq_sel_ewk_tag(rq_sel_ewk_tag),
       .rq_evt_issued(rq_evt_issued)
   );
+
+  // the loop signals inside the wrapper
+  assign rq_iq_req = u_iqsel.rq_iq_req;
+  assign rq_iq_block = u_iqsel.rq_iq_block;
+  assign rq_sel_take = u_iqsel.rq_sel_take;
+  assign rq_sel_is_entry = u_iqsel.rq_sel_is_entry;
 
   // op as the testbench generates it
   typedef struct {
