@@ -182,7 +182,7 @@ module tb_fl;
   endtask
 
   task automatic do_reset();
-    rst_n <= 1'b0;
+    rst_n = 1'b0;
     clear_inputs();
     repeat (3) @(posedge clk);
     cmt_map[0] = 0;
@@ -192,24 +192,24 @@ module tb_fl;
     pops_prev = 0;
     flush_prev = 1'b1;
     #1;
-    rst_n <= 1'b1;
+    rst_n = 1'b1;
     cyc = 0;
     #1;
     observe();
   endtask
 
   task automatic clear_inputs();
-    rq_flush <= 1'b0;
-    rq_cmt_valid <= '0;
-    rq_cmt_rd <= '0;
-    rq_cmt_new_tag <= '0;
-    rq_cmt_old_tag <= '0;
-    rq_ren_alloc_valid <= '0;
-    rq_ren_alloc_tag <= '0;
-    rq_ren_alloc_mask <= '0;
-    rq_ren_kill_vec <= '0;
-    rq_ren_clear_vec <= '0;
-    rq_ren_release_vec <= '0;
+    rq_flush = 1'b0;
+    rq_cmt_valid = '0;
+    rq_cmt_rd = '0;
+    rq_cmt_new_tag = '0;
+    rq_cmt_old_tag = '0;
+    rq_ren_alloc_valid = '0;
+    rq_ren_alloc_tag = '0;
+    rq_ren_alloc_mask = '0;
+    rq_ren_kill_vec = '0;
+    rq_ren_clear_vec = '0;
+    rq_ren_release_vec = '0;
   endtask
 
   task automatic clear_stim();
@@ -252,6 +252,9 @@ module tb_fl;
   endfunction
 
   // drive one cycle from the stimulus, advance, update the model, check
+  // Inputs are driven with blocking writes 1 ns after the edge. Verilator
+  // keeps only one of several non-blocking writes that a suspended process
+  // makes to one variable in a time step.
   task automatic step();
     ckset_t kill;
     ckset_t clear;
@@ -263,6 +266,13 @@ module tb_fl;
     rob_op_t bundle[$];
     int alloc_tags[$];
     ckset_t alloc_masks[$];
+    logic [RQ_SLOTS-1:0] cmt_valid;
+    logic [RQ_SLOTS*RQ_AREG_W-1:0] cmt_rd;
+    logic [RQ_SLOTS*TAG_W-1:0] cmt_new_tag;
+    logic [RQ_SLOTS*TAG_W-1:0] cmt_old_tag;
+    logic [RQ_SLOTS-1:0] alloc_valid;
+    logic [RQ_SLOTS*TAG_W-1:0] alloc_tag;
+    logic [RQ_SLOTS*NUM_CKPT-1:0] alloc_mask;
 
     kill = '0;
     clear = '0;
@@ -270,19 +280,23 @@ module tb_fl;
 
     // commits from the head
     ncommit = 0;
-    rq_cmt_valid <= '0;
-    rq_cmt_rd <= '0;
-    rq_cmt_new_tag <= '0;
-    rq_cmt_old_tag <= '0;
+    cmt_valid = '0;
+    cmt_rd = '0;
+    cmt_new_tag = '0;
+    cmt_old_tag = '0;
     while (ncommit < st_commits && ncommit < rob.size()) begin
       op = rob[ncommit];
       if (op.mask != 0 || (op.branch && !op.resolved) || cyc - op.cycle < 2) break;
-      rq_cmt_valid[ncommit] <= 1'b1;
-      rq_cmt_rd[ncommit*RQ_AREG_W+:RQ_AREG_W] <= op.rd;
-      rq_cmt_new_tag[ncommit*TAG_W+:TAG_W] <= op.new_tag;
-      rq_cmt_old_tag[ncommit*TAG_W+:TAG_W] <= op.old_tag;
+      cmt_valid[ncommit] = 1'b1;
+      cmt_rd[ncommit*RQ_AREG_W+:RQ_AREG_W] = op.rd;
+      cmt_new_tag[ncommit*TAG_W+:TAG_W] = op.new_tag;
+      cmt_old_tag[ncommit*TAG_W+:TAG_W] = op.old_tag;
       ncommit++;
     end
+    rq_cmt_valid = cmt_valid;
+    rq_cmt_rd = cmt_rd;
+    rq_cmt_new_tag = cmt_new_tag;
+    rq_cmt_old_tag = cmt_old_tag;
 
     // branch resolve
     if (st_resolve && !st_flush) begin
@@ -297,15 +311,15 @@ module tb_fl;
       end
     end
     if (st_flush) release_set = '1;
-    rq_ren_kill_vec <= kill;
-    rq_ren_clear_vec <= clear;
-    rq_ren_release_vec <= release_set;
-    rq_flush <= st_flush;
+    rq_ren_kill_vec = kill;
+    rq_ren_clear_vec = clear;
+    rq_ren_release_vec = release_set;
+    rq_flush = st_flush;
 
     // rename bundle
-    rq_ren_alloc_valid <= '0;
-    rq_ren_alloc_tag <= '0;
-    rq_ren_alloc_mask <= '0;
+    alloc_valid = '0;
+    alloc_tag = '0;
+    alloc_mask = '0;
     mask = ckpt_taken;
     k = 0;
     if (kill == 0 && !st_flush && alloc_slots() <= rq_fl_count)
@@ -322,9 +336,9 @@ module tb_fl;
           op.new_tag = head(k);
           op.old_tag = spec_map[op.rd];
           spec_map[op.rd] = op.new_tag;
-          rq_ren_alloc_valid[i] <= 1'b1;
-          rq_ren_alloc_tag[i*TAG_W+:TAG_W] <= op.new_tag;
-          rq_ren_alloc_mask[i*NUM_CKPT+:NUM_CKPT] <= st_raw_mask ? mask : (mask & ~clear);
+          alloc_valid[i] = 1'b1;
+          alloc_tag[i*TAG_W+:TAG_W] = op.new_tag;
+          alloc_mask[i*NUM_CKPT+:NUM_CKPT] = st_raw_mask ? mask : (mask & ~clear);
           alloc_tags.push_back(op.new_tag);
           alloc_masks.push_back(mask & ~clear);
           k++;
@@ -334,6 +348,9 @@ module tb_fl;
         if (st_branch[i] && ckpt_taken[st_ckpt[i]]) fail($sformatf("testbench: checkpoint %0d taken twice", st_ckpt[i]));
         if (st_branch[i]) mask[st_ckpt[i]] = 1'b1;
       end
+    rq_ren_alloc_valid = alloc_valid;
+    rq_ren_alloc_tag = alloc_tag;
+    rq_ren_alloc_mask = alloc_mask;
 
     count_prev = rq_fl_count;
     @(posedge clk);
