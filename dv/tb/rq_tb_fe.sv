@@ -27,6 +27,7 @@ module rq_tb_fe (
   int src_hi = 0;
   bit stop = 0;
   int prog_limit = -1;
+  bit keep_on_mispredict = 0;
 
   // program and its architectural values
   prog_op_t prog[$];
@@ -283,7 +284,8 @@ module rq_tb_fe (
     for (int b = 0; b < 16; b++) if (ckpt_live[b] && ckpt_mask[b][t]) ckpt_live[b] = 0;
     ckpt_live[t] = 0;
     held = {};
-    drive();
+    // A bundle that transferred in the mispredict cycle stays on the pins, so the block sees it.
+    if (!(keep_on_mispredict && last_transfer == cycle)) drive();
   endtask
 
   task automatic restart(int from_prog);

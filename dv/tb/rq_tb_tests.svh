@@ -403,6 +403,7 @@
       "reset_spec": test_reset_spec();
       "wide_burst": test_wide_burst();
       "split_wide_ready": test_split_wide_ready(6000);
+      "mispredict_granted": test_mispredict_granted();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     $display("MEASURE stall_region_r5 %0d", stall_region[0]);
