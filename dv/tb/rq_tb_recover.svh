@@ -90,6 +90,7 @@
     u_fe.reg_hi = 20;
     for (int round = 0; round < 10; round++) begin
       int target, start, held;
+      bit starved;
       run(100 + $urandom % 100);
       target = round % 6;
       u_cmt.stop = 1;
@@ -104,13 +105,17 @@
       $display("NOTE flush with %0d free tags", free_tags());
       flush_req = 1;
       tick();
+      starved = rq_evt_stall_tags;
       u_cmt.stop = 0;
-      repeat (3) tick();
+      tick();
+      corner_low_free_note(starved);
+      repeat (2) tick();
       if (u_fe.last_transfer != last_flush + 3)
         fail($sformatf("first dispatch after the flush in cycle %0d, expected %0d", u_fe.last_transfer, last_flush + 3));
     end
     run(300);
     drain();
+    corner_low_free_report();
   endtask
 
   // flush once dispatch has sat idle long enough for the tag buffer to fill
@@ -406,13 +411,14 @@
     wait_issue(63, 1000);
     if (uid_of(63) >= 0 && ops[uid_of(63)].new_tag < 64)
       fail($sformatf("burst source got tag %0d, below 64", ops[uid_of(63)].new_tag));
-    wait_issue(narrow + 15, 1000);
+    corner_wait_wide(narrow + 15, 1000);
     for (int r = 0; r < 3; r++) during[r] = stall_region[r] - base[r];
     $display("MEASURE wide_burst_stall_r5 %0d", during[0]);
     $display("MEASURE wide_burst_stall_r6 %0d", during[1]);
     $display("MEASURE wide_burst_stall_r7 %0d", during[2]);
     if (during[2] == 0) fail("the burst never stalled on the widest region");
     if (during[0] != 0 || during[1] != 0) fail("the burst stalled on a narrow region");
+    corner_wide_report();
     u_cmt.stop = 0;
     finish_script();
     drain();

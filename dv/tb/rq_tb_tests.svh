@@ -243,6 +243,7 @@
       if (!(u_fe.prog[i].rd == 20 && u_fe.prog[i + 1].rs1 == 20)) continue;
       producer_issue = prog_issue(i);
       effective = u_fe.prog[i].cls == CLS_ALU ? producer_issue : producer_issue + 2;
+      corner_bcast_note(effective, prog_disp(i + 1));
       expected = prog_disp(i + 1) + 4;
       if (effective + 1 > expected) expected = effective + 1;
       if (prog_issue(i + 1) != expected)
@@ -257,6 +258,7 @@
       end
     end
     $display("MEASURE bcast_pairs_checked %0d", checked);
+    corner_bcast_report();
   endtask
 
   task automatic test_stall();
@@ -358,14 +360,7 @@
         u_fe.branch_pct = 5;
         test_random_like(3000, 0);
       end
-      "same_rd": begin
-        u_fe.mode = "same_rd";
-        u_fe.reg_lo = 1;
-        u_fe.reg_hi = 4;
-        u_fe.slots_min = 4;
-        u_fe.idle_pct = 0;
-        test_random_like(2000, 0);
-      end
+      "same_rd": test_same_rd();
       "bcast_dispatch": test_bcast_dispatch();
       "stall": test_stall();
       "backpressure": begin

@@ -525,5 +525,6 @@ module tb;
   `include "rq_tb_recover.svh"
   `include "rq_tb_tests.svh"
   `include "rq_tb_granted.svh"
+  `include "rq_tb_corner.svh"
 
 endmodule
