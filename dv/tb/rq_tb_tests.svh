@@ -399,6 +399,7 @@
       "wide_burst": test_wide_burst();
       "split_wide_ready": test_split_wide_ready(6000);
       "mispredict_granted": test_mispredict_granted();
+      "reset_noise": test_reset_noise();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     $display("MEASURE stall_region_r5 %0d", stall_region[0]);

@@ -166,6 +166,7 @@ module tb;
   int last_commit_prog = -1;
   int errors;
   bit released;
+  bit reset_noise;
   bit debug = $test$plusargs("DEBUG");
 
   // previous-cycle values for the event and handshake checks
@@ -251,6 +252,7 @@ module tb;
       @(posedge clk);
       #1;
       cycle++;
+      if (reset_noise) drive_noise();
       u_chk.check_in_reset(rq_disp_ready, rq_rpt_valid, rq_iss_valid, rq_iss_kill, events());
       @(negedge clk);
       u_chk.check_in_reset(rq_disp_ready, rq_rpt_valid, rq_iss_valid, rq_iss_kill, events());
@@ -526,5 +528,6 @@ module tb;
   `include "rq_tb_tests.svh"
   `include "rq_tb_granted.svh"
   `include "rq_tb_corner.svh"
+  `include "rq_tb_reset.svh"
 
 endmodule
