@@ -239,8 +239,83 @@
              granted_unsure, granted_other_next);
     $display("MEASURE granted_restore_next %0d transfer_in_m %0d", granted_restore_next,
              granted_transfer_in_m);
+    for (int i = 0; i < 8; i++) granted_reuse_round(i % 2 ? CLS_MUL : CLS_LOAD);
+    drain();
+    $display("MEASURE granted_reuse %0d of 8, earliest allocation M+%0d", granted_reuse_hits,
+             granted_reuse_first);
     for (int p = 0; p < 4; p++)
       if (granted_alu_hits[p] == 0) fail($sformatf("no alu kill round was granted in M on port %0d", p));
     for (int p = 3; p < 6; p++)
       if (granted_hits[p] == 0) fail($sformatf("no kill round of its own class was granted in M on port %0d", p));
+  endtask
+
+  // Reuse rounds: commit held and a long wrong path use up every free tag before M, so the
+  // correct path's writers take the returned tags, the victim's among them. A broadcast of
+  // the killed victim's tag after its reuse would wake the reusing writer's consumer early.
+  // The victim's tag cannot be handed out before M+3, the cycle a delay-line broadcast of a
+  // victim on its port in M+1 would fall in, so a late broadcast shows only when it wins over
+  // the allocation in that cycle, and one on a fast bus in M+1 never shows at the ports.
+  int granted_reuse_hits;
+  int granted_reuse_first = 1000;
+
+  task automatic granted_reuse_round(bit [2:0] cls);
+    int producer, branch, first_correct, k_uid, start, m;
+    bit [6:0] k_tag;
+
+    // A flush of the empty block leaves the free tags in order, so the victim's is the lowest
+    // that the mispredict returns.
+    flush_req = 1;
+    repeat (4) tick();
+    u_cmt.stop = 1;
+    add_op(CLS_DIV, 5'd10, 5'd1, 5'd2, 0, 80);
+    producer = u_fe.prog.size();
+    add_op(CLS_ALU, 5'd11, 5'd10, 5'd0);
+    branch = add_branch(5'd0, 1, $urandom % 16);
+    u_fe.wrong_script.push_back(make_op(cls, 5'd12, 5'd11, 5'd0));
+
+    // Bundles of four leave up to three tags in the buffer, so the wrong path ends one op a bundle.
+    for (int i = 0; i < 104; i++)
+      u_fe.wrong_script.push_back(make_op(CLS_ALU, 5'(24 + i % 4), 5'(i % 3), 5'd0, i < 84 ? 0 : 1));
+    u_fe.wrong_script.push_back(make_op(CLS_ALU, 5'd0, 5'd0, 5'd0, 400));
+    first_correct = u_fe.prog.size();
+    add_op(CLS_DIV, 5'd17, 5'd12, 5'd11, 0, 30);
+    add_op(CLS_ALU, 5'd18, 5'd17, 5'd0);
+    add_op(CLS_MUL, 5'd19, 5'd12, 5'd0);
+    add_op(CLS_ALU, 5'd20, 5'd19, 5'd0);
+    add_op(CLS_DIV, 5'd21, 5'd1, 5'd0, 0, 30);
+    add_op(CLS_ALU, 5'd22, 5'd21, 5'd0);
+    add_op(CLS_ALU, 5'd1, 5'd1, 5'd18);
+
+    u_exe2.hold_resolve = 1;
+    u_fe.stop = 0;
+    wait_issue(branch, 200);
+    trigger_branch = uid_of(branch);
+    trigger_uid = uid_of(producer);
+    trigger_cycle = -1;
+    start = cycle;
+    while (trigger_branch >= 0 && cycle < start + 300) tick();
+    if (trigger_branch >= 0) begin
+      fail("granted reuse: the producer never reached its port");
+      trigger_branch = -1;
+      trigger_uid = -1;
+    end
+    m = cycle;
+    k_uid = uid_of(branch) + 1;
+    if (ops.exists(k_uid) && ops[k_uid].disp + 3 <= m && granted_alone(k_uid, m)) begin
+      k_tag = ops[k_uid].new_tag;
+
+      // A bundle is reported two cycles after it took its tags, and we look every cycle.
+      repeat (20) begin
+        tick();
+        for (int i = first_correct; i < first_correct + 6 && k_tag != 0; i++) begin
+          if (uid_of(i) < 0 || !ops[uid_of(i)].reported || ops[uid_of(i)].new_tag != k_tag) continue;
+          granted_reuse_hits++;
+          if (cycle - 2 - m < granted_reuse_first) granted_reuse_first = cycle - 2 - m;
+          k_tag = 0;
+        end
+      end
+    end
+    u_cmt.stop = 0;
+    u_exe2.hold_resolve = 0;
+    finish_script();
   endtask
