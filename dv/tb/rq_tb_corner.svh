@@ -1,19 +1,24 @@
 // Counts of the corner cases the requirements name, and the tests that need them
 
-  // broadcast cycle of a producer against its consumer's dispatch, RN2 and DS cycles
-  int corner_bcast[3];
+  // broadcast cycle of a producer against its consumer's dispatch, RN2 and DS cycles, for
+  // the internal buses and the divider bus
+  int corner_bcast[2][3];
 
-  task automatic corner_bcast_note(int broadcast, int consumer_disp);
+  // An internal broadcast falls in the effective cycle, an external one the cycle before.
+  task automatic corner_bcast_note(int effective, int consumer_disp, bit external);
     for (int stage = 0; stage < 3; stage++)
-      if (broadcast == consumer_disp + stage) corner_bcast[stage]++;
+      if (effective - external == consumer_disp + stage) corner_bcast[external][stage]++;
   endtask
 
   task automatic corner_bcast_report();
-    $display("MEASURE bcast_same_cycle dispatch %0d rn2 %0d ds %0d", corner_bcast[0], corner_bcast[1],
-             corner_bcast[2]);
-    if (corner_bcast[0] == 0) fail("no broadcast fell in its consumer's dispatch cycle");
-    if (corner_bcast[1] == 0) fail("no broadcast fell in its consumer's busy read in RN2");
-    if (corner_bcast[2] == 0) fail("no broadcast fell in a cycle its consumer spent in DS");
+    string names[3] = '{"dispatch cycle", "busy read in RN2", "first DS cycle"};
+    for (int external = 0; external < 2; external++) begin
+      $display("MEASURE bcast_same_cycle %s dispatch %0d rn2 %0d ds %0d", external ? "divider" : "internal",
+               corner_bcast[external][0], corner_bcast[external][1], corner_bcast[external][2]);
+      for (int stage = 0; stage < 3; stage++)
+        if (corner_bcast[external][stage] == 0)
+          fail($sformatf("no %s broadcast fell in its consumer's %s", external ? "divider" : "internal", names[stage]));
+    end
   endtask
 
   // four ops of one bundle writing the same register, counted once all four have committed
