@@ -329,6 +329,7 @@ module tb;
       else u_ref.on_port[p] = -1;
     end
     u_chk.check_ports(ready_prev, rq_iss_valid, rq_rpt_valid, rq_cmt_valid);
+    check_order(uids, rq_iss_kill);
     check_events(since_reset);
     check_ready(since_reset);
 `ifndef RQ_GATE_LEVEL
@@ -529,5 +530,6 @@ module tb;
   `include "rq_tb_granted.svh"
   `include "rq_tb_corner.svh"
   `include "rq_tb_reset.svh"
+  `include "rq_tb_order.svh"
 
 endmodule
