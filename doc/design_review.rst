@@ -5,7 +5,10 @@ The plan was reviewed before any RTL was written, by reviewers who had only
 the requirements and the plan and who worked concrete cases through it. A
 second reading of the plan later added two cases (SR rows). Every row below
 was fixed in the plan or the specification before the RTL. The last column
-names the test or run that covers the case and says whether it has run.
+names the tests and runs that cover the case. Every one of them passes, in
+both builds where the case applies to both. The ``tb_fl`` tests run in the
+``fl`` unit bench of ``make unit``, and the checkers are bound into every
+top-level run.
 
 .. list-table::
    :header-rows: 1
@@ -43,14 +46,15 @@ names the test or run that covers the case and says whether it has run.
      - high
      - 16-tag buffer, refilled whenever buffer and pick stages hold at most
        twelve tags, decided from registers.
-     - ``mix`` in both builds, ``tb_fl`` sustained-rate test
+     - ``mix`` in both builds, ``fl_sustained`` in ``tb_fl``
    * - DR-5
      - Allocation vectors cleared only on a correct resolve. A reused
        checkpoint that mispredicts again frees tags that are live.
      - high
      - Every release clears the vector and the live bit. Killed ops make no
        adds and no checkpoint writes.
-     - ``ckpt_reuse``, ``tb_fl`` mispredict tests
+     - ``ckpt_reuse``, ``fl_resolve_clear`` and ``fl_mispredict_not_live``
+       in ``tb_fl``
    * - DR-6
      - A correct resolve of ``t`` in the cycle an op carrying ``t`` is renamed
        leaves bit ``t`` behind, and a later reuse of ``t`` kills or frees the
@@ -58,7 +62,7 @@ names the test or run that covers the case and says whether it has run.
      - high
      - A resolve clears its bit in every mask written that cycle, and its
        vector ends empty whatever is added that cycle.
-     - ``resolve_reuse``, ``tb_fl`` resolve-clear test
+     - ``resolve_reuse``, ``fl_resolve_clear`` in ``tb_fl``
    * - DR-7
      - A branch issued on a speculative source resolves before its replay
        kill, and a killed divide or load later broadcasts.
@@ -73,23 +77,24 @@ names the test or run that covers the case and says whether it has run.
      - high
      - Confirm and cancel mask every next-state vector and every broadcast's
        vector in their own cycle.
-     - ``replay_b2b`` under the cycle watchdog, ``rq_rpl`` and ``rq_bsy``
-       checkers (no vector holds the bit of a free slot)
+     - ``replay_b2b`` under the cycle watchdog, ``rq_bsy`` and ``rq_stq``
+       checkers (no vector holds the bit of a slot that is not live)
    * - DR-9
      - The flush rebuild frees tags that already sit in the tag buffer, so a
        tag is handed out twice.
      - high
      - Flush and reset empty the buffer and both pick stages.
-     - ``flush_full_buffer``, ``flush_low_free``, ``tb_fl`` flush test,
-       register-state checker
+     - ``flush_full_buffer``, ``flush_low_free``, ``fl_flush_nearly_empty``
+       in ``tb_fl``, the testbench's register-state check
    * - DR-10
      - Split build. An R5 entry keeps the low bits of a ready wide tag and is
        woken by an unrelated broadcast.
      - high
      - The CAM field holds a pending source only. A ready source is written as
        0 and a match updates a pending source only.
-     - ``split_wide_ready``, partitioned-match checker in every split run,
-       ``tb_iqsel`` split tests
+     - ``split_wide_ready``, the ``rq_iq`` checker's partitioned-match
+       assertion in every split run, the split ``tb_iqsel`` run
+       (``iqsel_split`` in ``make unit``)
    * - DR-11
      - The wakeup-select loop as first planned was 27 to 31 gate levels with
        input pins inside it, estimated at 2.4 to 3.0 ns.
@@ -111,7 +116,7 @@ names the test or run that covers the case and says whether it has run.
      - low
      - ``x0`` is tag 0, ``x1`` to ``x31`` are tags 97 to 127, tags 1 to 96
        are free.
-     - ``reset_mid``, ``tb_fl`` reset-order test
+     - ``reset_mid``, ``fl_reset_order`` in ``tb_fl``
    * - SR-1
      - A branch is killed in RN2 before its checkpoint is live, while a
        younger op of its bundle already added a tag to its allocation vector.
@@ -120,8 +125,8 @@ names the test or run that covers the case and says whether it has run.
      - high
      - A mispredict removes the returned tags from all sixteen allocation
        vectors, live or not.
-     - ``ckpt_rn2_kill``, ``tb_fl`` not-live-checkpoint test, ``rq_ckpt``
-       checker
+     - ``ckpt_rn2_kill``, ``fl_mispredict_not_live`` in ``tb_fl``, the
+       ``rq_ckpt`` checker
    * - SR-2
      - A divide is on its port in the cycle its branch ``t`` resolves
        correctly. Its mask on the port still holds ``t``, the divider keeps
