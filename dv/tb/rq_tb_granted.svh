@@ -141,6 +141,11 @@
         for (int uid = k_uid + 1; uid <= k_uid + 4; uid++)
           if (ops.exists(uid) && ops[uid].disp + 3 <= cycle) seen.deps++;
       end
+      // A cancel with a load victim's tag where it would have been due must be ignored.
+      if (mispredict && cls == CLS_LOAD && ops.exists(k_uid)) begin
+        stray_victim_tag = ops[k_uid].new_tag;
+        stray_victim_cycle = cycle + 4;
+      end
       if (debug)
         $display("DBG granted round class %0d mispredict %0d M %0d victim %0d offset %0d deps %0d",
                  cls, mispredict, cycle, k_uid, seen.offset, seen.deps);
@@ -243,6 +248,8 @@
     drain();
     $display("MEASURE granted_reuse %0d of 8, earliest allocation M+%0d", granted_reuse_hits,
              granted_reuse_first);
+    stray_report();
+    if (stray_counts[4] == 0) fail("no cancel went out with a killed load victim's tag");
     for (int p = 0; p < 4; p++)
       if (granted_alu_hits[p] == 0) fail($sformatf("no alu kill round was granted in M on port %0d", p));
     for (int p = 3; p < 6; p++)
@@ -303,6 +310,10 @@
     k_uid = uid_of(branch) + 1;
     if (ops.exists(k_uid) && ops[k_uid].disp + 3 <= m && granted_alone(k_uid, m)) begin
       k_tag = ops[k_uid].new_tag;
+      if (cls == CLS_LOAD) begin
+        stray_victim_tag = k_tag;
+        stray_victim_cycle = m + 4;
+      end
 
       // A bundle is reported two cycles after it took its tags, and we look every cycle.
       repeat (20) begin

@@ -401,6 +401,7 @@
       "split_wide_ready": test_split_wide_ready(6000);
       "mispredict_granted": test_mispredict_granted();
       "reset_noise": test_reset_noise();
+      "stray_cancel": test_stray_cancel();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     $display("MEASURE stall_region_r5 %0d", stall_region[0]);

@@ -406,6 +406,7 @@ module tb;
     if (u_ref.live_ckpts() > live_ckpt_max) live_ckpt_max = u_ref.live_ckpts();
 
     u_load.decide(cancel_uid, refill_uid);
+    stray_cancel_step(cancel_uid);
     if (cancel_uid >= 0) u_ref.on_cancel(cancel_uid);
     if (cancel_uid >= 0) cancels++;
     if (mispredict_effect) mispredicts++;
@@ -455,7 +456,7 @@ module tb;
     renamed_prev = $countones(rq_rpt_valid);
     flush_prev = rq_flush;
     mispredict_prev = mispredict_effect;
-    cancel_prev = rq_ld_cancel_valid;
+    cancel_prev = rq_ld_cancel_valid && !stray_now;
   endtask
 
   // hand each op on its port to its unit
@@ -531,5 +532,6 @@ module tb;
   `include "rq_tb_corner.svh"
   `include "rq_tb_reset.svh"
   `include "rq_tb_order.svh"
+  `include "rq_tb_stray.svh"
 
 endmodule
