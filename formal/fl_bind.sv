@@ -3,7 +3,8 @@ bind rq_fl rq_fl_cons_chk #(
     .NUM_PREGS(NUM_PREGS),
     .TAG_W(TAG_W),
     .NUM_CKPT(NUM_CKPT),
-    .RESET_FREE_LAST(RESET_FREE_LAST)
+    .RESET_FREE_LAST(RESET_FREE_LAST),
+    .DEPTH(DEPTH)
 ) u_cons_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -22,6 +23,12 @@ bind rq_fl rq_fl_cons_chk #(
     .rq_fl_count(rq_fl_count),
     .rq_fl_pool_vec(rq_fl_pool_vec),
     .rq_fl_avec_q(rq_fl_avec_q),
+    .rq_fl_free_q(rq_fl_free_q),
+    .rq_fl_cmapped_q(rq_fl_cmapped_q),
+    .rq_fl_pick_q(rq_fl_pick_q),
+    .rq_fl_pick_count_q(rq_fl_pick_count_q),
+    .rq_fl_buf_q(rq_fl_buf_q),
+    .rq_fl_count_q(rq_fl_count_q),
     .held_q(),
     .cmt_q(),
     .avec_q()

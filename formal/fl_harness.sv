@@ -54,7 +54,6 @@ module fl_harness #(
 
   wire [NUM_PREGS-1:0] held;
   wire [NUM_PREGS-1:0] committed;
-  wire [NUM_CKPT*NUM_PREGS-1:0] avec;
 
   rq_fl_cons_chk #(
       .NUM_PREGS(NUM_PREGS),
@@ -79,9 +78,15 @@ module fl_harness #(
       .rq_fl_count(rq_fl_count),
       .rq_fl_pool_vec(dut.rq_fl_pool_vec),
       .rq_fl_avec_q(dut.rq_fl_avec_q),
+      .rq_fl_free_q(dut.rq_fl_free_q),
+      .rq_fl_cmapped_q(dut.rq_fl_cmapped_q),
+      .rq_fl_pick_q(dut.rq_fl_pick_q),
+      .rq_fl_pick_count_q(dut.rq_fl_pick_count_q),
+      .rq_fl_buf_q(dut.rq_fl_buf_q),
+      .rq_fl_count_q(dut.rq_fl_count_q),
       .held_q(held),
       .cmt_q(committed),
-      .avec_q(avec)
+      .avec_q()
   );
 
   integer i;
@@ -91,7 +96,7 @@ module fl_harness #(
   reg [NUM_PREGS-1:0] killable;
   always @* begin
     killable = {NUM_PREGS{1'b0}};
-    for (k = 0; k < NUM_CKPT; k = k + 1) killable = killable | avec[k*NUM_PREGS+:NUM_PREGS];
+    for (k = 0; k < NUM_CKPT; k = k + 1) killable = killable | dut.rq_fl_avec_q[k*NUM_PREGS+:NUM_PREGS];
   end
 
   // allocation takes head tags in order, within the count, and a bundle

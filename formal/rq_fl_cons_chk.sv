@@ -3,7 +3,8 @@ module rq_fl_cons_chk #(
     parameter NUM_PREGS = 128,
     parameter TAG_W = 7,
     parameter NUM_CKPT = 16,
-    parameter RESET_FREE_LAST = 96
+    parameter RESET_FREE_LAST = 96,
+    parameter DEPTH = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -22,6 +23,12 @@ module rq_fl_cons_chk #(
     input wire [4:0] rq_fl_count,
     input wire [NUM_PREGS-1:0] rq_fl_pool_vec,
     input wire [NUM_CKPT*NUM_PREGS-1:0] rq_fl_avec_q,
+    input wire [NUM_PREGS-1:0] rq_fl_free_q,
+    input wire [NUM_PREGS-1:0] rq_fl_cmapped_q,
+    input wire [4*NUM_PREGS-1:0] rq_fl_pick_q,
+    input wire [2:0] rq_fl_pick_count_q,
+    input wire [DEPTH*TAG_W-1:0] rq_fl_buf_q,
+    input wire [4:0] rq_fl_count_q,
     output reg [NUM_PREGS-1:0] held_q,
     output reg [NUM_PREGS-1:0] cmt_q,
     output reg [NUM_CKPT*NUM_PREGS-1:0] avec_q
@@ -40,6 +47,7 @@ module rq_fl_cons_chk #(
   reg [NUM_PREGS-1:0] cmt_next;
   reg [NUM_PREGS-1:0] freed;
   reg [NUM_PREGS-1:0] returned;
+  reg [NUM_PREGS-1:0] unit_returned;
   reg [NUM_PREGS-1:0] added;
   reg [NUM_PREGS-1:0] held_next;
   reg [NUM_CKPT*NUM_PREGS-1:0] avec_next;
@@ -65,6 +73,12 @@ module rq_fl_cons_chk #(
     for (k = 0; k < NUM_CKPT; k = k + 1)
       if (rq_ren_kill_vec[k]) returned = returned | avec_q[k*NUM_PREGS+:NUM_PREGS] | added;
 
+    // held tags follow the unit's own vectors, so that the pool proof needs no
+    // copy of them, and avec_match ties those vectors to the copy above
+    unit_returned = {NUM_PREGS{1'b0}};
+    for (k = 0; k < NUM_CKPT; k = k + 1)
+      if (rq_ren_kill_vec[k]) unit_returned = unit_returned | rq_fl_avec_q[k*NUM_PREGS+:NUM_PREGS] | added;
+
     for (k = 0; k < NUM_CKPT; k = k + 1) begin
       avec_next[k*NUM_PREGS+:NUM_PREGS] = avec_q[k*NUM_PREGS+:NUM_PREGS];
       for (i = 0; i < 4; i = i + 1)
@@ -74,7 +88,7 @@ module rq_fl_cons_chk #(
       if (rq_ren_release_vec[k] || rq_flush) avec_next[k*NUM_PREGS+:NUM_PREGS] = {NUM_PREGS{1'b0}};
     end
 
-    held_next = rq_flush ? cmt_next : (((held_q & ~freed) | added) & ~returned);
+    held_next = rq_flush ? cmt_next : (((held_q & ~freed) | added) & ~unit_returned);
   end
 
   always @(posedge clk or negedge rst_n)
@@ -101,6 +115,51 @@ module rq_fl_cons_chk #(
       end
   end
 
+  // Induction needs the pool split into its parts. The free vector, the four
+  // pick registers and the buffer entries within the count share no tag.
+  // Entries are compared as decoded vectors, one bit per tag, which the
+  // solvers handle far better than tag equalities across the shift.
+  reg parts_ok;
+  reg [NUM_PREGS-1:0] part;
+  reg [NUM_PREGS-1:0] seen;
+  always @* begin
+    parts_ok = 1'b1;
+    seen = rq_fl_free_q;
+    for (i = 0; i < 4; i = i + 1) begin
+      part = rq_fl_pick_q[i*NUM_PREGS+:NUM_PREGS];
+      if ((part & seen) != {NUM_PREGS{1'b0}}) parts_ok = 1'b0;
+      seen = seen | part;
+    end
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      part = {{(NUM_PREGS - 1) {1'b0}}, i < rq_fl_count_q} << rq_fl_buf_q[i*TAG_W+:TAG_W];
+      if ((part & seen) != {NUM_PREGS{1'b0}}) parts_ok = 1'b0;
+      seen = seen | part;
+    end
+  end
+
+  // one tag in each pick register below the pick count, none above
+  reg picks_ok;
+  reg [NUM_PREGS-1:0] pick;
+  always @* begin
+    picks_ok = 1'b1;
+    for (i = 0; i < 4; i = i + 1) begin
+      pick = rq_fl_pick_q[i*NUM_PREGS+:NUM_PREGS];
+      if (i < rq_fl_pick_count_q) begin
+        if (pick == {NUM_PREGS{1'b0}} || (pick & (pick - 1'b1)) != {NUM_PREGS{1'b0}}) picks_ok = 1'b0;
+      end else if (pick != {NUM_PREGS{1'b0}}) picks_ok = 1'b0;
+    end
+  end
+
+  // allocation vectors hold outstanding tags only
+  reg avec_ok;
+  always @* begin
+    avec_ok = 1'b1;
+    for (k = 0; k < NUM_CKPT; k = k + 1)
+      if ((rq_fl_avec_q[k*NUM_PREGS+:NUM_PREGS] & ~(held_q & ~cmt_q)) != {NUM_PREGS{1'b0}}) avec_ok = 1'b0;
+  end
+
+  wire [5:0] inflight = {1'b0, rq_fl_count_q} + {3'd0, rq_fl_pick_count_q};
+
   pool_disjoint :
   assert property (@(posedge clk) disable iff (!rst_n) (rq_fl_pool_vec & held_q) == {NUM_PREGS{1'b0}});
   pool_complete :
@@ -113,5 +172,17 @@ module rq_fl_cons_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) rq_fl_count <= 5'd16);
   avec_match :
   assert property (@(posedge clk) disable iff (!rst_n) rq_fl_avec_q == avec_q);
+  parts_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n) parts_ok);
+  pick_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) picks_ok);
+  inflight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_fl_pick_count_q <= 3'd4 && inflight <= DEPTH);
+  cmapped_match :
+  assert property (@(posedge clk) disable iff (!rst_n) (rq_fl_cmapped_q & ALL_TAGS) == cmt_q);
+  cmt_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (cmt_q & ~held_q) == {NUM_PREGS{1'b0}});
+  avec_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) avec_ok);
 
 endmodule
