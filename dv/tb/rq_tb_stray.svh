@@ -70,3 +70,33 @@
     for (int kind = 0; kind < 4; kind++)
       if (stray_counts[kind] == 0) fail($sformatf("no stray cancel of kind %0d went out", kind));
   endtask
+
+  // Resolves of checkpoint tags that are not live, in cycles without a real resolve. The
+  // front end has not handed the tag out either, so no op in flight carries it.
+  int stray_resolve_pct;
+  int stray_resolves[2];
+
+  task automatic stray_resolve_step();
+    int free[$];
+    if (rq_br_valid || rq_flush || stray_resolve_pct == 0 || ($urandom % 100) >= stray_resolve_pct) return;
+    for (int t = 0; t < 16; t++) if (!u_fe.ckpt_live[t] && !u_ref.is_live_ckpt(t)) free.push_back(t);
+    if (free.size() == 0) return;
+    rq_br_valid = 1;
+    rq_br_mispredict = $urandom % 2;
+    rq_br_tag = 4'(free[$urandom % free.size()]);
+    stray_resolves[rq_br_mispredict]++;
+  endtask
+
+  task automatic test_stray_resolve();
+    u_fe.branch_pct = 20;
+    u_fe.mispredict_pct = 20;
+    u_fe.miss_pct = 15;
+    u_fe.reg_hi = 10;
+    u_exe2.resolve_max = 12;
+    stray_resolve_pct = 30;
+    run(6000, 2000);
+    stray_resolve_pct = 0;
+    drain();
+    $display("MEASURE stray_resolves correct %0d mispredict %0d", stray_resolves[0], stray_resolves[1]);
+    if (stray_resolves[0] == 0 || stray_resolves[1] == 0) fail("no stray resolve of one kind went out");
+  endtask

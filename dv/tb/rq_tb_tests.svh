@@ -402,6 +402,7 @@
       "mispredict_granted": test_mispredict_granted();
       "reset_noise": test_reset_noise();
       "stray_cancel": test_stray_cancel();
+      "stray_resolve": test_stray_resolve();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     $display("MEASURE stall_region_r5 %0d", stall_region[0]);

@@ -403,6 +403,7 @@ module tb;
         u_load.resolve(rq_br_tag, rq_br_mispredict);
       end
     end
+    stray_resolve_step();
     if (u_ref.live_ckpts() > live_ckpt_max) live_ckpt_max = u_ref.live_ckpts();
 
     u_load.decide(cancel_uid, refill_uid);
