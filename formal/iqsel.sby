@@ -10,7 +10,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I . rq_iq.v rq_iq_entry.v rq_sel.v rq_sel_age.v rq_iqsel_age_chk.sv iqsel_harness.sv --top iqsel_harness
+read_slang -I . rq_iq.v rq_iq_entry.v rq_sel.v rq_sel_age.v rq_iqsel.v rq_iqsel_age_chk.sv iqsel_harness.sv --top iqsel_harness
 prep -top iqsel_harness
 order: delete c:chk.firm_request c:chk.grant_on_port c:chk.wait_bound c:chk.req_valid c:chk.ahead_bound
 firm: delete c:chk.oldest_grant c:chk.wait_bound c:chk.ahead_bound
@@ -26,6 +26,7 @@ setundef -anyseq
 ../rtl/rq_iq_entry.v
 ../rtl/rq_sel.v
 ../rtl/rq_sel_age.v
+../rtl/rq_iqsel.v
 ../rtl/rq_defs.vh
 rq_iqsel_age_chk.sv
 iqsel_harness.sv

@@ -1,4 +1,4 @@
-// Issue queue and select, wired as in the block, with free inputs under the contract
+// Issue queue and select wrapper with free inputs under the contract
 module iqsel_harness #(
     parameter NUM_ENTRIES = 8,
     parameter SPLIT = 0,
@@ -77,13 +77,7 @@ module iqsel_harness #(
   wire [RQ_NUM_LATE_BUSES*TW-1:0] rq_sel_ewk_tag;
   wire [N-1:0] rq_iq_free_vec;
   wire [NP*RQ_CNT_W-1:0] rq_iq_port_cnt;
-  wire [NP*N-1:0] rq_iq_req;
-  wire [N*TW-1:0] rq_iq_wake_tag;
-  wire [N*VW-1:0] rq_iq_vec;
-  wire [N-1:0] rq_iq_block;
-  wire [N-1:0] rq_sel_take;
   wire [NP-1:0] rq_sel_is_valid;
-  wire [NP*EW-1:0] rq_sel_is_entry;
   wire [NP*VW-1:0] rq_sel_is_vec;
   wire [NP*RQ_CLASS_W-1:0] rq_iq_is_class;
   wire [NP*TW-1:0] rq_iq_is_rd_tag;
@@ -104,12 +98,14 @@ module iqsel_harness #(
         rq_stq_wr_src_ematch[s*RQ_NUM_LATE_BUSES+b] = rq_sel_ewk_valid[b] &&
             rq_sel_ewk_tag[b*TW+:TW] == rq_stq_wr_src_tag[s*TW+:TW];
 
-  rq_iq #(
+  // The entry fields go in packed at EW bits a slot, which is what the units
+  // inside take even where the wrapper's port is wider.
+  rq_iqsel #(
       .NUM_ENTRIES(N),
       .SPLIT(SPLIT),
       .R5_SIZE(R5_SIZE),
       .R6_SIZE(R6_SIZE)
-  ) u_iq (
+  ) u_iqsel (
       .clk(clk),
       .rst_n(rst_n),
       .rq_flush(rq_flush),
@@ -117,11 +113,7 @@ module iqsel_harness #(
       .rq_ren_clear_vec(rq_ren_clear_vec),
       .rq_rpl_cancel_vec(rq_rpl_cancel_vec),
       .rq_rpl_confirm_vec(rq_rpl_confirm_vec),
-      .rq_sel_wk_valid(rq_sel_wk_valid),
-      .rq_sel_wk_tag(rq_sel_wk_tag),
-      .rq_sel_wk_vec(rq_sel_wk_vec),
-      .rq_sel_ewk_valid(rq_sel_ewk_valid),
-      .rq_sel_ewk_tag(rq_sel_ewk_tag),
+      .rq_rpl_slot(rq_rpl_slot),
       .rq_stq_wr_valid(rq_stq_wr_valid),
       .rq_stq_wr_entry(rq_stq_wr_entry),
       .rq_stq_wr_port(rq_stq_wr_port),
@@ -134,53 +126,22 @@ module iqsel_harness #(
       .rq_stq_wr_mask(rq_stq_wr_mask),
       .rq_stq_wr_ckpt(rq_stq_wr_ckpt),
       .rq_stq_wr_payload(rq_stq_wr_payload),
+      .rq_iss_ready(rq_iss_ready),
+      .rq_div_wb_valid(rq_div_wb_valid),
+      .rq_div_wb_tag(rq_div_wb_tag),
+      .rq_refill_valid(rq_refill_valid),
+      .rq_refill_tag(rq_refill_tag),
       .rq_iq_free_vec(rq_iq_free_vec),
       .rq_iq_port_cnt(rq_iq_port_cnt),
-      .rq_iq_req(rq_iq_req),
-      .rq_iq_wake_tag(rq_iq_wake_tag),
-      .rq_iq_vec(rq_iq_vec),
-      .rq_iq_block(rq_iq_block),
-      .rq_sel_take(rq_sel_take),
       .rq_sel_is_valid(rq_sel_is_valid),
-      .rq_sel_is_entry(rq_sel_is_entry),
+      .rq_sel_is_vec(rq_sel_is_vec),
       .rq_iq_is_class(rq_iq_is_class),
       .rq_iq_is_rd_tag(rq_iq_is_rd_tag),
       .rq_iq_is_rs1_tag(rq_iq_is_rs1_tag),
       .rq_iq_is_rs2_tag(rq_iq_is_rs2_tag),
       .rq_iq_is_mask(rq_iq_is_mask),
       .rq_iq_is_ckpt(rq_iq_is_ckpt),
-      .rq_iq_is_payload(rq_iq_is_payload)
-  );
-
-  rq_sel #(
-      .NUM_ENTRIES(N)
-  ) u_sel (
-      .clk(clk),
-      .rst_n(rst_n),
-      .rq_flush(rq_flush),
-      .rq_ren_kill_vec(rq_ren_kill_vec),
-      .rq_ren_clear_vec(rq_ren_clear_vec),
-      .rq_rpl_cancel_vec(rq_rpl_cancel_vec),
-      .rq_rpl_confirm_vec(rq_rpl_confirm_vec),
-      .rq_rpl_slot(rq_rpl_slot),
-      .rq_stq_wr_valid(rq_stq_wr_valid),
-      .rq_stq_wr_entry(rq_stq_wr_entry),
-      .rq_iq_req(rq_iq_req),
-      .rq_iq_wake_tag(rq_iq_wake_tag),
-      .rq_iq_vec(rq_iq_vec),
-      .rq_iq_block(rq_iq_block),
-      .rq_sel_take(rq_sel_take),
-      .rq_iss_ready(rq_iss_ready),
-      .rq_sel_is_valid(rq_sel_is_valid),
-      .rq_sel_is_entry(rq_sel_is_entry),
-      .rq_sel_is_vec(rq_sel_is_vec),
-      .rq_iq_is_class(rq_iq_is_class),
-      .rq_iq_is_rd_tag(rq_iq_is_rd_tag),
-      .rq_iq_is_mask(rq_iq_is_mask),
-      .rq_div_wb_valid(rq_div_wb_valid),
-      .rq_div_wb_tag(rq_div_wb_tag),
-      .rq_refill_valid(rq_refill_valid),
-      .rq_refill_tag(rq_refill_tag),
+      .rq_iq_is_payload(rq_iq_is_payload),
       .rq_sel_wk_valid(rq_sel_wk_valid),
       .rq_sel_wk_tag(rq_sel_wk_tag),
       .rq_sel_wk_vec(rq_sel_wk_vec),
@@ -188,6 +149,12 @@ module iqsel_harness #(
       .rq_sel_ewk_tag(rq_sel_ewk_tag),
       .rq_evt_issued(rq_evt_issued)
   );
+
+  // wakeup-select loop inside the wrapper
+  wire [NP*N-1:0] rq_iq_req = u_iqsel.rq_iq_req;
+  wire [N-1:0] rq_iq_block = u_iqsel.rq_iq_block;
+  wire [N-1:0] rq_sel_take = u_iqsel.rq_sel_take;
+  wire [NP*EW-1:0] rq_sel_is_entry = u_iqsel.rq_sel_is_entry[NP*EW-1:0];
 
   rq_iqsel_age_chk #(
       .NUM_ENTRIES(N)
