@@ -98,8 +98,6 @@ module iqsel_harness #(
         rq_stq_wr_src_ematch[s*RQ_NUM_LATE_BUSES+b] = rq_sel_ewk_valid[b] &&
             rq_sel_ewk_tag[b*TW+:TW] == rq_stq_wr_src_tag[s*TW+:TW];
 
-  // The entry fields go in packed at EW bits a slot, which is what the units
-  // inside take even where the wrapper's port is wider.
   rq_iqsel #(
       .NUM_ENTRIES(N),
       .SPLIT(SPLIT),
@@ -154,7 +152,7 @@ module iqsel_harness #(
   wire [NP*N-1:0] rq_iq_req = u_iqsel.rq_iq_req;
   wire [N-1:0] rq_iq_block = u_iqsel.rq_iq_block;
   wire [N-1:0] rq_sel_take = u_iqsel.rq_sel_take;
-  wire [NP*EW-1:0] rq_sel_is_entry = u_iqsel.rq_sel_is_entry[NP*EW-1:0];
+  wire [NP*EW-1:0] rq_sel_is_entry = u_iqsel.rq_sel_is_entry;
 
   rq_iqsel_age_chk #(
       .NUM_ENTRIES(N)
