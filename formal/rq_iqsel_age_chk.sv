@@ -69,13 +69,6 @@ module rq_iqsel_age_chk #(
   reg [N*RQ_PORT_W-1:0] port_next;
   reg [N*RQ_NUM_CKPT-1:0] mask_next;
 
-  // cycles a firm entry has waited, and whether its port stayed ready with
-  // no kill, cancel or flush all that time
-  reg [N*CNT_W-1:0] wait_q;
-  reg [N-1:0] calm_q;
-  reg [N*CNT_W-1:0] wait_next;
-  reg [N-1:0] calm_next;
-
   // entries written and neither killed nor seen free since, and those of
   // them that may be unissued (a cancel can re-arm any entry that was taken)
   reg [N-1:0] alive_q;
@@ -83,10 +76,13 @@ module rq_iqsel_age_chk #(
   reg [N-1:0] alive_next;
   reg [N-1:0] cand_next;
 
-  // for each firm entry, the entries that were ahead of it on its port when
-  // it was written and are still valid and untaken
-  reg [N*N-1:0] ahead_q;
-  reg [N*N-1:0] ahead_next;
+  // Cycles an entry has requested in a row without a take, while its port
+  // was ready and nothing was killed, cancelled or flushed, and the older
+  // entries on its port that were still queued when that run began.
+  reg [N*CNT_W-1:0] wait_q;
+  reg [N*CNT_W-1:0] start_q;
+  reg [N*CNT_W-1:0] wait_next;
+  reg [N*CNT_W-1:0] start_next;
 
   // entry expected on each port in this cycle
   reg [NP-1:0] exp_valid_q;
@@ -113,26 +109,37 @@ module rq_iqsel_age_chk #(
       end
   end
 
+  // queued entries older than each entry on its port, and the waits that go on
+  reg [N*CNT_W-1:0] ahead;
+  reg [N-1:0] waiting;
+  always @* begin
+    for (e = 0; e < N; e = e + 1) begin
+      ahead[e*CNT_W+:CNT_W] = {CNT_W{1'b0}};
+      for (x = 0; x < N; x = x + 1)
+        if (x != e && older_q[x*N+e] && cand_q[x] && !rq_iq_free_vec[x] &&
+            port_q[x*RQ_PORT_W+:RQ_PORT_W] == port_q[e*RQ_PORT_W+:RQ_PORT_W])
+          ahead[e*CNT_W+:CNT_W] = ahead[e*CNT_W+:CNT_W] + 1'b1;
+      waiting[e] = port_req[port_q[e*RQ_PORT_W+:RQ_PORT_W]*N+e] && port_ready[port_q[e*RQ_PORT_W+:RQ_PORT_W]] &&
+          quiet && !rq_sel_take[e];
+    end
+  end
+
   // next state
   always @* begin
     older_next = older_q;
     firm_next = firm_q;
     port_next = port_q;
     mask_next = mask_q;
-    wait_next = wait_q;
-    calm_next = calm_q;
     alive_next = alive_q & ~rq_iq_free_vec;
     for (e = 0; e < N; e = e + 1)
       if (rq_flush || (mask_q[e*RQ_NUM_CKPT+:RQ_NUM_CKPT] & rq_ren_kill_vec) != {RQ_NUM_CKPT{1'b0}}) alive_next[e] = 1'b0;
     cand_next = rq_rpl_cancel_vec != {VEC_W{1'b0}} ? alive_next : (cand_q & alive_next & ~rq_sel_take);
-    for (e = 0; e < N; e = e + 1)
-      for (x = 0; x < N; x = x + 1)
-        ahead_next[e*N+x] = ahead_q[e*N+x] && !rq_sel_take[x];
 
-    // waiting, taken and killed firm entries
+    // waits, taken and killed firm entries
     for (e = 0; e < N; e = e + 1) begin
-      if (firm_q[e] && calm_q[e] && wait_q[e*CNT_W+:CNT_W] < N) wait_next[e*CNT_W+:CNT_W] = wait_q[e*CNT_W+:CNT_W] + 1'b1;
-      if (!quiet || !port_ready[port_q[e*RQ_PORT_W+:RQ_PORT_W]]) calm_next[e] = 1'b0;
+      wait_next[e*CNT_W+:CNT_W] = waiting[e] ? wait_q[e*CNT_W+:CNT_W] + 1'b1 : {CNT_W{1'b0}};
+      start_next[e*CNT_W+:CNT_W] = waiting[e] && wait_q[e*CNT_W+:CNT_W] == {CNT_W{1'b0}} ?
+          ahead[e*CNT_W+:CNT_W] : start_q[e*CNT_W+:CNT_W];
       if (rq_sel_take[e] || rq_flush || (mask_q[e*RQ_NUM_CKPT+:RQ_NUM_CKPT] & rq_ren_kill_vec) != {RQ_NUM_CKPT{1'b0}})
         firm_next[e] = 1'b0;
       mask_next[e*RQ_NUM_CKPT+:RQ_NUM_CKPT] = mask_q[e*RQ_NUM_CKPT+:RQ_NUM_CKPT] & ~rq_ren_clear_vec;
@@ -152,16 +159,8 @@ module rq_iqsel_age_chk #(
             (rq_stq_wr_mask[i*RQ_NUM_CKPT+:RQ_NUM_CKPT] & rq_ren_kill_vec) == {RQ_NUM_CKPT{1'b0}};
         port_next[e*RQ_PORT_W+:RQ_PORT_W] = rq_stq_wr_port[i*RQ_PORT_W+:RQ_PORT_W];
         mask_next[e*RQ_NUM_CKPT+:RQ_NUM_CKPT] = rq_stq_wr_mask[i*RQ_NUM_CKPT+:RQ_NUM_CKPT];
-        wait_next[e*CNT_W+:CNT_W] = {CNT_W{1'b0}};
-        calm_next[e] = 1'b1;
         alive_next[e] = (rq_stq_wr_mask[i*RQ_NUM_CKPT+:RQ_NUM_CKPT] & rq_ren_kill_vec) == {RQ_NUM_CKPT{1'b0}};
         cand_next[e] = alive_next[e];
-        for (x = 0; x < N; x = x + 1)
-          ahead_next[e*N+x] = cand_q[x] && !rq_iq_free_vec[x] && !rq_sel_take[x] && x != e &&
-              port_q[x*RQ_PORT_W+:RQ_PORT_W] == rq_stq_wr_port[i*RQ_PORT_W+:RQ_PORT_W];
-        for (j = 0; j < i; j = j + 1)
-          if (rq_stq_wr_valid[j] && rq_stq_wr_port[j*RQ_PORT_W+:RQ_PORT_W] == rq_stq_wr_port[i*RQ_PORT_W+:RQ_PORT_W])
-            ahead_next[e*N+rq_stq_wr_entry[j*ENTRY_W+:ENTRY_W]] = 1'b1;
       end
 
     // a grant of the oldest request goes on its port next cycle
@@ -181,11 +180,10 @@ module rq_iqsel_age_chk #(
       firm_q <= {N{1'b0}};
       port_q <= {N * RQ_PORT_W{1'b0}};
       mask_q <= {N * RQ_NUM_CKPT{1'b0}};
-      wait_q <= {N * CNT_W{1'b0}};
-      calm_q <= {N{1'b0}};
       alive_q <= {N{1'b0}};
       cand_q <= {N{1'b0}};
-      ahead_q <= {N * N{1'b0}};
+      wait_q <= {N * CNT_W{1'b0}};
+      start_q <= {N * CNT_W{1'b0}};
       exp_valid_q <= {NP{1'b0}};
       exp_entry_q <= {NP * ENTRY_W{1'b0}};
     end else begin
@@ -193,11 +191,10 @@ module rq_iqsel_age_chk #(
       firm_q <= firm_next;
       port_q <= port_next;
       mask_q <= mask_next;
-      wait_q <= wait_next;
-      calm_q <= calm_next;
       alive_q <= alive_next;
       cand_q <= cand_next;
-      ahead_q <= ahead_next;
+      wait_q <= wait_next;
+      start_q <= start_next;
       exp_valid_q <= exp_valid_next;
       exp_entry_q <= exp_entry_next;
     end
@@ -206,34 +203,24 @@ module rq_iqsel_age_chk #(
   reg firm_requests;
   reg oldest_taken;
   reg on_port;
-  reg within_bound;
   reg req_placed;
-  reg ahead_fits;
-  reg [CNT_W:0] ahead_sum;
+  reg order_kept;
+  reg wait_fits;
+  reg within_bound;
   always @* begin
+    firm_requests = 1'b1;
     req_placed = 1'b1;
-    ahead_fits = 1'b1;
     for (e = 0; e < N; e = e + 1) begin
+      if (firm_q[e] && (rq_iq_free_vec[e] || !port_req[port_q[e*RQ_PORT_W+:RQ_PORT_W]*N+e])) firm_requests = 1'b0;
       for (p = 0; p < NP; p = p + 1)
-        if (rq_iq_req[p*N+e]) begin
-          if (rq_iq_free_vec[e] || !cand_q[e] || port_q[e*RQ_PORT_W+:RQ_PORT_W] != p) req_placed = 1'b0;
-        end
-      ahead_sum = wait_q[e*CNT_W+:CNT_W];
-      for (x = 0; x < N; x = x + 1) ahead_sum = ahead_sum + ahead_q[e*N+x];
-      if (firm_q[e] && calm_q[e] && ahead_sum >= N) ahead_fits = 1'b0;
+        if (rq_iq_req[p*N+e] && (rq_iq_free_vec[e] || !cand_q[e] || port_q[e*RQ_PORT_W+:RQ_PORT_W] != p))
+          req_placed = 1'b0;
     end
   end
 
   always @* begin
-    firm_requests = 1'b1;
     oldest_taken = 1'b1;
     on_port = 1'b1;
-    within_bound = 1'b1;
-    for (e = 0; e < N; e = e + 1)
-      if (firm_q[e]) begin
-        if (rq_iq_free_vec[e] || !port_req[port_q[e*RQ_PORT_W+:RQ_PORT_W]*N+e]) firm_requests = 1'b0;
-        if (calm_q[e] && wait_q[e*CNT_W+:CNT_W] >= N) within_bound = 1'b0;
-      end
     for (p = 0; p < NP; p = p + 1) begin
       for (e = 0; e < N; e = e + 1) begin
         if (oldest[p*N+e] && rq_iss_ready[p] && !rq_iq_block[e] && !rq_flush && !rq_sel_take[e]) oldest_taken = 1'b0;
@@ -244,17 +231,59 @@ module rq_iqsel_age_chk #(
     end
   end
 
+  // Write order among live entries is strict, total and transitive, so each
+  // port has one oldest request. Transitivity is checked row against row: an
+  // entry older than another is older than all that one is older than.
+  always @* begin
+    order_kept = (cand_q & ~alive_q) == {N{1'b0}};
+    for (x = 0; x < N; x = x + 1) begin
+      if (older_q[x*N+x]) order_kept = 1'b0;
+      for (e = 0; e < N; e = e + 1)
+        if (x != e) begin
+          if (older_q[x*N+e] && older_q[e*N+x]) order_kept = 1'b0;
+          if (alive_q[x] && alive_q[e] && !older_q[x*N+e] && !older_q[e*N+x]) order_kept = 1'b0;
+          if (alive_q[x] && alive_q[e] && older_q[x*N+e] && (older_q[e*N+:N] & alive_q & ~older_q[x*N+:N]) != {N{1'b0}})
+            order_kept = 1'b0;
+        end
+    end
+  end
+
+  always @* begin
+    wait_fits = 1'b1;
+    within_bound = 1'b1;
+    for (e = 0; e < N; e = e + 1)
+      if (wait_q[e*CNT_W+:CNT_W] != {CNT_W{1'b0}}) begin
+        if (start_q[e*CNT_W+:CNT_W] >= N ||
+            {1'b0, wait_q[e*CNT_W+:CNT_W]} + {1'b0, ahead[e*CNT_W+:CNT_W]} > {1'b0, start_q[e*CNT_W+:CNT_W]})
+          wait_fits = 1'b0;
+        if (wait_q[e*CNT_W+:CNT_W] >= N) within_bound = 1'b0;
+      end
+  end
+
+  // an entry at the end of the longest wait the bound allows
+  reg longest;
+  always @* begin
+    longest = 1'b0;
+    for (e = 0; e < N; e = e + 1) if (wait_q[e*CNT_W+:CNT_W] == N - 1) longest = 1'b1;
+  end
+
   firm_request :
   assert property (@(posedge clk) disable iff (!rst_n) firm_requests);
   oldest_grant :
   assert property (@(posedge clk) disable iff (!rst_n) oldest_taken);
+  quiet_unblocked :
+  assert property (@(posedge clk) disable iff (!rst_n) !quiet || rq_iq_block == {N{1'b0}});
   grant_on_port :
   assert property (@(posedge clk) disable iff (!rst_n) on_port);
   req_valid :
   assert property (@(posedge clk) disable iff (!rst_n) req_placed);
-  ahead_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ahead_fits);
+  age_order :
+  assert property (@(posedge clk) disable iff (!rst_n) order_kept);
+  wait_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_fits);
   wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) within_bound);
+  longest_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) longest);
 
 endmodule
