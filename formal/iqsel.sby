@@ -12,6 +12,7 @@ bound_cover bnd full cov
 cov: mode cover
 kind: depth 2
 cov: depth 12
+cov: vcd_sim on
 
 [engines]
 ord: abc pdr
