@@ -218,6 +218,22 @@ applied to it, and the unit must clear bit ``t`` in the mask it takes in T, as
 it does for every mask it holds. A mispredict of ``t`` in T kills an op on its
 port in T whose mask holds ``t``. The unit applies this itself.
 
+Issue bound
+~~~~~~~~~~~
+
+An op waits at most one cycle for each older op bound to its port. Let R be a
+cycle in which a queued op that has not issued has all its sources ready or
+speculatively ready, and let K be the number of older ops bound to the same
+port that are in the queue in R. If the port's ready is high and there is no
+mispredict, load cancel or flush in R and in every later cycle until the op is
+taken, the op is on its port by R+K+1. The oldest such op has K = 0 and is on
+its port in R+1. The bound starts again after a cancel, because a cancel can
+send an older op that has already issued back to waiting.
+
+K is at most 63 with 64 entries, so such an op is on its port within 64 cycles
+of becoming ready. The proof runs on an 8-entry queue in both builds, where K
+is at most 7 and the bound is 8 cycles (``make formal``, run ``iqsel.bound``).
+
 Wakeup timing
 -------------
 
