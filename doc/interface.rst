@@ -376,6 +376,30 @@ branch holds ``t`` in its mask are released. Every tag given to a killed op
 returns to the free list. Ops on their ports in M are killed by their units.
 ``rq_disp_ready`` may be high again in M+1.
 
+No port presents an op whose mask holds ``t`` in M+1. Two kinds of op could
+otherwise reach a port then, and each is dropped as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - What the port shows in M+1
+     - Dropped by
+   * - granted in M, its mask holds ``t``
+     - no op, so ``rq_iss_valid`` of its port is low in M+1. A multiply or
+       load makes no broadcast and takes no load shadow slot.
+     - the block, because the kill wins over the grant
+   * - on its port in M, its mask holds ``t``
+     - the op granted in M, if there is one. The killed op is never
+       presented again.
+     - its unit, in M, as for every op on its port in M whose mask holds ``t``
+
+For example, if a load with bit 3 in its mask is granted in M and an add with
+bit 3 is on port 0 in M, a mispredict of 3 in M leaves port 4 idle in M+1,
+and port 0 shows in M+1 only an op granted in M that does not carry bit 3.
+Every op on a port in M+1 survived the mispredict. ``rq_iss_kill`` in M+1
+concerns only a cancel in M (see When events meet).
+
 Commit
 ------
 
@@ -505,7 +529,7 @@ When events meet
    * - a grant and a cancel of a load the granted op depends on
      - the cancel wins, the op is not presented and waits again
    * - a grant and a mispredict of a bit in the op's mask
-     - the kill wins
+     - the kill wins, and the op is not presented in the next cycle
    * - a mispredict of ``t`` and a cancel
      - both apply; killed ops are gone, survivors that depended on the load
        wait again
