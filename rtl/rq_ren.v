@@ -157,22 +157,22 @@ module rq_ren (
   reg rq_ren_rebuild_q;
 
   // resolve decode
-  wire rq_ren_br_live = rq_ren_ckpt_live_q[rq_br_tag];
-  wire rq_ren_br_apply = rq_br_valid & rq_ren_br_live & ~rq_flush;
+  wire rq_ren_br_kill = rq_br_valid & rq_br_mispredict & ~rq_flush;
+  wire rq_ren_br_clear = rq_br_valid & ~rq_br_mispredict & ~rq_flush;
   wire [RQ_NUM_CKPT-1:0] rq_ren_br_onehot = {{(RQ_NUM_CKPT - 1) {1'b0}}, 1'b1} << rq_br_tag;
-  wire rq_ren_restore = rq_ren_br_apply & rq_br_mispredict;
+  wire rq_ren_restore = |rq_ren_kill_vec;
 
   reg [RQ_NUM_CKPT-1:0] rq_ren_holds_br;
 
   always @(*) begin
     for (k = 0; k < RQ_NUM_CKPT; k = k + 1) begin
-      rq_ren_holds_br[k] = rq_ren_ckpt_live_q[k] & rq_ren_ckpt_mask_q[k][rq_br_tag];
+      rq_ren_holds_br[k] = rq_ren_ckpt_live_q[k] & |(rq_ren_ckpt_mask_q[k] & rq_ren_br_onehot);
     end
   end
 
-  assign rq_ren_kill_vec = rq_ren_restore ? rq_ren_br_onehot : {RQ_NUM_CKPT{1'b0}};
-  assign rq_ren_clear_vec = (rq_ren_br_apply & ~rq_br_mispredict) ?
-      rq_ren_br_onehot : {RQ_NUM_CKPT{1'b0}};
+  // Each bit takes its own live bit, which keeps a 16:1 mux of the live bits off the kill path.
+  assign rq_ren_kill_vec = rq_ren_br_onehot & rq_ren_ckpt_live_q & {RQ_NUM_CKPT{rq_ren_br_kill}};
+  assign rq_ren_clear_vec = rq_ren_br_onehot & rq_ren_ckpt_live_q & {RQ_NUM_CKPT{rq_ren_br_clear}};
   assign rq_ren_release_vec = rq_flush ? {RQ_NUM_CKPT{1'b1}} :
       rq_ren_kill_vec | rq_ren_clear_vec | (rq_ren_restore ? rq_ren_holds_br : {RQ_NUM_CKPT{1'b0}});
 
@@ -406,6 +406,16 @@ module rq_ren (
     end
   end
 
+  // restore image, one-hot by the kill
+  reg [MAP_W-1:0] rq_ren_restore_map;
+
+  always @(*) begin
+    rq_ren_restore_map = {MAP_W{1'b0}};
+    for (k = 0; k < RQ_NUM_CKPT; k = k + 1) begin
+      if (rq_ren_kill_vec[k]) rq_ren_restore_map = rq_ren_restore_map | rq_ren_ckpt_map_q[k];
+    end
+  end
+
   // speculative map
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -413,7 +423,7 @@ module rq_ren (
     end else if (rq_flush) begin
       rq_ren_map_q <= rq_ren_cmap_next;
     end else if (rq_ren_restore) begin
-      rq_ren_map_q <= rq_ren_ckpt_map_q[rq_br_tag];
+      rq_ren_map_q <= rq_ren_restore_map;
     end else if (rq_ren_advance) begin
       rq_ren_map_q <= rq_ren_map_renamed;
     end

@@ -117,18 +117,18 @@ module rq_sel #(
       wire [NUM_ENTRIES-1:0] grant = rq_sel_grant[p*NUM_ENTRIES+:NUM_ENTRIES];
       reg [ENTRY_W-1:0] entry;
       reg [VEC_W-1:0] vec;
-      reg blocked;
       integer n;
+
+      // a reduction, because the block bit comes late from the kill
+      wire blocked = |(grant & rq_iq_block);
 
       always @(*) begin
         entry = {ENTRY_W{1'b0}};
-        vec = {VEC_W{1'b0}};
-        blocked = 1'b0;
+        vec   = {VEC_W{1'b0}};
         for (n = 0; n < NUM_ENTRIES; n = n + 1) begin
           if (grant[n]) begin
             entry = entry | n[ENTRY_W-1:0];
-            vec = vec | rq_iq_vec[n*VEC_W+:VEC_W];
-            blocked = blocked | rq_iq_block[n];
+            vec   = vec | rq_iq_vec[n*VEC_W+:VEC_W];
           end
         end
       end
