@@ -24,7 +24,8 @@ bus's vector, otherwise it keeps its own. If that next vector meets
 ``rq_rpl_cancel_vec`` the readiness is lost (ready and vector clear, or the op
 is dropped for an issue register or delay line). Otherwise the bits of
 ``rq_rpl_confirm_vec`` are cleared from it. This covers readiness set in the
-same cycle as the cancel or confirm.
+same cycle as the cancel or confirm. DS, the queue and select apply the
+last-cycle pair of vectors described under Load shadow in place of these two.
 
 Checkpoint control
 ------------------
@@ -186,3 +187,13 @@ one drives ``rq_rpl_confirm_vec``. A slot is released early when its load is
 killed by a mispredict, and then drives its bit of ``rq_rpl_confirm_vec`` in
 that cycle, so the busy table does not keep the bit on the dead tags. A load
 killed by a port kill in T takes no slot. Flush releases every slot.
+
+``rq_rpl_cancel_vec`` and ``rq_rpl_confirm_vec`` go to the busy table. DS,
+the queue and select take ``rq_rpl_last_cancel_vec`` and
+``rq_rpl_last_confirm_vec`` instead. These give the verdict of the slot in its
+last cycle with the mispredict left out, so a load killed in that cycle still
+cancels or confirms there, and a slot released early gives no confirm. Every
+op that holds the bit of a load killed in M is younger than the branch and is
+killed in M as well, so only dead state sees the difference. We do this to
+keep the branch-resolve inputs off the snoop paths of those three units, where
+the kill would otherwise reach every queue write through the confirm.

@@ -3,6 +3,8 @@
 // stays live until the end of its third cycle after issue. In that cycle the
 // cancel input is compared with the slot's tag and the slot either cancels or
 // confirms. Ops on their ports whose vector meets a cancel get a port kill.
+// DS, the queue and select take a second pair of vectors that leaves out the
+// mispredict, which keeps the branch inputs off their snoop paths.
 module rq_rpl (
     clk,
     rst_n,
@@ -18,6 +20,8 @@ module rq_rpl (
     rq_rpl_slot,
     rq_rpl_cancel_vec,
     rq_rpl_confirm_vec,
+    rq_rpl_last_cancel_vec,
+    rq_rpl_last_confirm_vec,
     rq_iss_kill,
     rq_evt_replay
 );
@@ -44,6 +48,8 @@ module rq_rpl (
   output wire [1:0] rq_rpl_slot;
   output reg [RQ_NUM_SHADOW-1:0] rq_rpl_cancel_vec;
   output reg [RQ_NUM_SHADOW-1:0] rq_rpl_confirm_vec;
+  output wire [RQ_NUM_SHADOW-1:0] rq_rpl_last_cancel_vec;
+  output wire [RQ_NUM_SHADOW-1:0] rq_rpl_last_confirm_vec;
   output wire [RQ_NUM_PORTS-1:0] rq_iss_kill;
   output wire rq_evt_replay;
 
@@ -91,6 +97,17 @@ module rq_rpl (
       end
     end
   end
+
+  // Every op that holds the bit of a load killed by this cycle's mispredict is
+  // killed with it, so the queue and DS can take the verdict of the slot in its
+  // last cycle without the kill terms. Only the busy table needs them, for the
+  // tags of the killed ops.
+  wire rq_rpl_last_open = rq_rpl_live_q[rq_rpl_last] & ~rq_flush;
+
+  assign rq_rpl_last_cancel_vec = (rq_rpl_last_open & rq_rpl_last_match) ?
+      rq_rpl_last_hot : {RQ_NUM_SHADOW{1'b0}};
+  assign rq_rpl_last_confirm_vec = (rq_rpl_last_open & ~rq_rpl_last_match) ?
+      rq_rpl_last_hot : {RQ_NUM_SHADOW{1'b0}};
 
   // new load on port 4
   wire [RQ_NUM_CKPT-1:0] rq_rpl_load_mask = rq_iq_is_mask[RQ_PORT_LOAD*RQ_NUM_CKPT+:RQ_NUM_CKPT];

@@ -149,6 +149,8 @@ module rq_top (
   // load shadow
   wire [RQ_NUM_SHADOW-1:0] rq_rpl_cancel_vec;
   wire [RQ_NUM_SHADOW-1:0] rq_rpl_confirm_vec;
+  wire [RQ_NUM_SHADOW-1:0] rq_rpl_last_cancel_vec;
+  wire [RQ_NUM_SHADOW-1:0] rq_rpl_last_confirm_vec;
   wire [1:0] rq_rpl_slot;
 
   // queue write
@@ -304,8 +306,8 @@ module rq_top (
       .rq_sel_wk_vec(rq_sel_wk_vec),
       .rq_sel_ewk_valid(rq_sel_ewk_valid),
       .rq_sel_ewk_tag(rq_sel_ewk_tag),
-      .rq_rpl_cancel_vec(rq_rpl_cancel_vec),
-      .rq_rpl_confirm_vec(rq_rpl_confirm_vec),
+      .rq_rpl_cancel_vec(rq_rpl_last_cancel_vec),
+      .rq_rpl_confirm_vec(rq_rpl_last_confirm_vec),
       .rq_iq_free_vec(rq_iq_free_vec),
       .rq_iq_port_cnt(rq_iq_port_cnt),
       .rq_stq_wr_valid(rq_stq_wr_valid),
@@ -335,8 +337,8 @@ module rq_top (
       .rq_flush(rq_flush),
       .rq_ren_kill_vec(rq_ren_kill_vec),
       .rq_ren_clear_vec(rq_ren_clear_vec),
-      .rq_rpl_cancel_vec(rq_rpl_cancel_vec),
-      .rq_rpl_confirm_vec(rq_rpl_confirm_vec),
+      .rq_rpl_cancel_vec(rq_rpl_last_cancel_vec),
+      .rq_rpl_confirm_vec(rq_rpl_last_confirm_vec),
       .rq_rpl_slot(rq_rpl_slot),
       .rq_stq_wr_valid(rq_stq_wr_valid),
       .rq_stq_wr_entry(rq_stq_wr_entry),
@@ -390,6 +392,8 @@ module rq_top (
       .rq_rpl_slot(rq_rpl_slot),
       .rq_rpl_cancel_vec(rq_rpl_cancel_vec),
       .rq_rpl_confirm_vec(rq_rpl_confirm_vec),
+      .rq_rpl_last_cancel_vec(rq_rpl_last_cancel_vec),
+      .rq_rpl_last_confirm_vec(rq_rpl_last_confirm_vec),
       .rq_iss_kill(rq_iss_kill),
       .rq_evt_replay(rq_evt_replay)
   );
