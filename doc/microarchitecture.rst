@@ -90,6 +90,12 @@ or everything in it is placed in this cycle. It ignores the kill, so a killed
 op that found no room holds DS for one more cycle. RN2 advances exactly when
 it is high.
 
+A branch in RN2 writes its checkpoint image and mask in every cycle it waits
+there, from registers only, so the DS pick stays off their enables. The map
+holds still while RN2 holds, and the checkpoint is not live yet, so the last
+write is the one that counts. Only the live bit is written in the cycle the
+branch leaves RN2, with this cycle's kill and flush applied.
+
 Tag buses
 ---------
 

@@ -4,8 +4,8 @@
 // reads the speculative map, takes new tags from the tag buffer, resolves the
 // in-bundle RAW/WAW bypass and writes the map at the end of the cycle, so the
 // next bundle always sees this one's renames. RN2 holds the renamed bundle for
-// DS and, in the cycle it moves on, copies the map into each branch's
-// checkpoint and raises the rename report. Mispredicts restore the map from a
+// DS, copies the map into each branch's checkpoint while it waits, and raises
+// the rename report in the cycle it moves on. Mispredicts restore the map from a
 // checkpoint in one cycle and flushes restore it from the committed map.
 module rq_ren (
     clk,
@@ -304,12 +304,13 @@ module rq_ren (
   reg [RQ_SLOTS-1:0] rq_ren_ckpt_wr;
   reg [RQ_SLOTS-1:0] rq_ren_image_wr;
 
-  // The map image is written without waiting for this cycle's kill or flush,
-  // because an image matters only while its checkpoint is live, and the live
-  // bit takes the full condition.
+  // The map image and the checkpoint mask are written in every cycle a branch
+  // sits in RN2, without waiting for the take, kill or flush. The map holds
+  // still while RN2 holds, and the checkpoint is not live before the branch
+  // leaves, when the live bit takes the full condition.
   always @(*) begin
     for (i = 0; i < RQ_SLOTS; i = i + 1) begin
-      rq_ren_image_wr[i] = rq_stq_take & rq_ren_rn2_valid_q[i] &
+      rq_ren_image_wr[i] = rq_ren_rn2_valid_q[i] &
           (rq_ren_rn2_class_q[i*RQ_CLASS_W+:RQ_CLASS_W] == RQ_CLASS_BRANCH);
       rq_ren_rn2_alive[i] = rq_ren_rn2_valid_q[i] &
           ~|(rq_ren_rn2_mask_q[i*RQ_NUM_CKPT+:RQ_NUM_CKPT] & rq_ren_kill_vec);
@@ -461,9 +462,11 @@ module rq_ren (
         rq_ren_ckpt_live_q[k] <= rq_ren_ckpt_live_q[k] & ~rq_ren_release_vec[k];
         rq_ren_ckpt_mask_q[k] <= rq_ren_ckpt_mask_q[k] & ~rq_ren_clear_vec;
         for (i = 0; i < RQ_SLOTS; i = i + 1) begin
+          if (rq_ren_image_wr[i] && rq_ren_rn2_ckpt_q[i*RQ_CKPT_W+:RQ_CKPT_W] == k[RQ_CKPT_W-1:0]) begin
+            rq_ren_ckpt_mask_q[k] <= rq_ren_rn2_mask_clr[i*RQ_NUM_CKPT+:RQ_NUM_CKPT];
+          end
           if (rq_ren_ckpt_wr[i] && rq_ren_rn2_ckpt_q[i*RQ_CKPT_W+:RQ_CKPT_W] == k[RQ_CKPT_W-1:0]) begin
             rq_ren_ckpt_live_q[k] <= 1'b1;
-            rq_ren_ckpt_mask_q[k] <= rq_ren_rn2_mask_clr[i*RQ_NUM_CKPT+:RQ_NUM_CKPT];
           end
         end
       end
