@@ -129,6 +129,13 @@ stores its entry as invalid. ``rq_iq_free_vec`` is the set of free entries at
 the start of the cycle, and ``rq_iq_port_cnt`` the number of unissued entries
 bound to each port, both from registers.
 
+``rq_stq_wr_hot`` gives the same writes in one-hot form, with bit
+``i*64+e`` set when slot ``i`` writes entry ``e``. The queue and the age
+matrix take their write enables from it, because DS picks the entries as
+one-hot vectors and an encode followed by a decode would add several gate
+levels to the path from the free vector to the entry and age registers. The
+entry numbers still go to the checkers.
+
 In the split build the CAM field of a source holds its tag only while the
 source is pending, and only as many low bits as its region compares. A firmly
 ready source is written as 0, which no bus carries, and a match updates a

@@ -23,6 +23,7 @@ module rq_iq #(
     rq_sel_ewk_tag,
     rq_stq_wr_valid,
     rq_stq_wr_entry,
+    rq_stq_wr_hot,
     rq_stq_wr_port,
     rq_stq_wr_class,
     rq_stq_wr_src_tag,
@@ -80,8 +81,12 @@ module rq_iq #(
   input wire [RQ_NUM_LATE_BUSES*RQ_TAG_W-1:0] rq_sel_ewk_tag;
 
   // queue write
+  // The writes use the one-hot form, and the valids and entry numbers go to the checker.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [RQ_SLOTS-1:0] rq_stq_wr_valid;
   input wire [RQ_SLOTS*ENTRY_W-1:0] rq_stq_wr_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [RQ_SLOTS*NUM_ENTRIES-1:0] rq_stq_wr_hot;
   input wire [RQ_SLOTS*RQ_PORT_W-1:0] rq_stq_wr_port;
   input wire [RQ_SLOTS*RQ_CLASS_W-1:0] rq_stq_wr_class;
   input wire [NUM_SRC*RQ_SLOTS*RQ_TAG_W-1:0] rq_stq_wr_src_tag;
@@ -137,16 +142,13 @@ module rq_iq #(
   wire [RQ_SLOTS*RQ_TAG_W-1:0] rq_iq_slot_wake;
   wire [NUM_SRC*RQ_SLOTS*RQ_TAG_W-1:0] rq_iq_slot_cam;
   wire [RQ_SLOTS*STORE_W-1:0] rq_iq_slot_store;
-  wire [RQ_SLOTS*NUM_ENTRIES-1:0] rq_iq_slot_dec;
+  wire [RQ_SLOTS*NUM_ENTRIES-1:0] rq_iq_slot_dec = rq_stq_wr_hot;
   wire [RQ_SLOTS-1:0] rq_iq_slot_killed;
 
   generate
     for (k = 0; k < RQ_SLOTS; k = k + 1) begin : g_slot
       wire [RQ_CLASS_W-1:0] op_class = rq_stq_wr_class[k*RQ_CLASS_W+:RQ_CLASS_W];
       wire wakes = (op_class == RQ_CLASS_ALU) | (op_class == RQ_CLASS_BRANCH);
-
-      assign rq_iq_slot_dec[k*NUM_ENTRIES+:NUM_ENTRIES] =
-          {{(NUM_ENTRIES - 1) {1'b0}}, rq_stq_wr_valid[k]} << rq_stq_wr_entry[k*ENTRY_W+:ENTRY_W];
 
       // DS writes killed ops too, and they land as invalid entries
       assign rq_iq_slot_killed[k] = |(rq_stq_wr_mask[k*RQ_NUM_CKPT+:RQ_NUM_CKPT] & rq_ren_kill_vec);

@@ -15,6 +15,7 @@ module rq_iqsel #(
     rq_rpl_slot,
     rq_stq_wr_valid,
     rq_stq_wr_entry,
+    rq_stq_wr_hot,
     rq_stq_wr_port,
     rq_stq_wr_class,
     rq_stq_wr_src_tag,
@@ -63,6 +64,7 @@ module rq_iqsel #(
   input wire [2-1:0] rq_rpl_slot;
   input wire [RQ_SLOTS-1:0] rq_stq_wr_valid;
   input wire [RQ_SLOTS*ENTRY_W-1:0] rq_stq_wr_entry;
+  input wire [RQ_SLOTS*NUM_ENTRIES-1:0] rq_stq_wr_hot;
   input wire [RQ_SLOTS*RQ_PORT_W-1:0] rq_stq_wr_port;
   input wire [RQ_SLOTS*RQ_CLASS_W-1:0] rq_stq_wr_class;
   input wire [2*RQ_SLOTS*RQ_TAG_W-1:0] rq_stq_wr_src_tag;
@@ -125,6 +127,7 @@ module rq_iqsel #(
       .rq_sel_ewk_tag(rq_sel_ewk_tag),
       .rq_stq_wr_valid(rq_stq_wr_valid),
       .rq_stq_wr_entry(rq_stq_wr_entry),
+      .rq_stq_wr_hot(rq_stq_wr_hot),
       .rq_stq_wr_port(rq_stq_wr_port),
       .rq_stq_wr_class(rq_stq_wr_class),
       .rq_stq_wr_src_tag(rq_stq_wr_src_tag),
@@ -166,6 +169,7 @@ module rq_iqsel #(
       .rq_rpl_slot(rq_rpl_slot),
       .rq_stq_wr_valid(rq_stq_wr_valid),
       .rq_stq_wr_entry(rq_stq_wr_entry),
+      .rq_stq_wr_hot(rq_stq_wr_hot),
       .rq_iq_req(rq_iq_req),
       .rq_iq_wake_tag(rq_iq_wake_tag),
       .rq_iq_vec(rq_iq_vec),

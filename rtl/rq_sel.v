@@ -17,6 +17,7 @@ module rq_sel #(
     rq_rpl_slot,
     rq_stq_wr_valid,
     rq_stq_wr_entry,
+    rq_stq_wr_hot,
     rq_iq_req,
     rq_iq_wake_tag,
     rq_iq_vec,
@@ -55,9 +56,12 @@ module rq_sel #(
   input wire [VEC_W-1:0] rq_rpl_confirm_vec;
   input wire [1:0] rq_rpl_slot;
 
-  // age update
+  // age update, by the one-hot form; the valids and entry numbers go to the checker
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [RQ_SLOTS-1:0] rq_stq_wr_valid;
   input wire [RQ_SLOTS*ENTRY_W-1:0] rq_stq_wr_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [RQ_SLOTS*NUM_ENTRIES-1:0] rq_stq_wr_hot;
 
   // wakeup-select loop
   input wire [RQ_NUM_PORTS*NUM_ENTRIES-1:0] rq_iq_req;
@@ -105,8 +109,7 @@ module rq_sel #(
   ) u_age (
       .clk(clk),
       .rst_n(rst_n),
-      .rq_stq_wr_valid(rq_stq_wr_valid),
-      .rq_stq_wr_entry(rq_stq_wr_entry),
+      .rq_stq_wr_hot(rq_stq_wr_hot),
       .rq_iq_req(rq_iq_req),
       .rq_sel_grant(rq_sel_grant)
   );

@@ -7,21 +7,18 @@ module rq_sel_age #(
 ) (
     clk,
     rst_n,
-    rq_stq_wr_valid,
-    rq_stq_wr_entry,
+    rq_stq_wr_hot,
     rq_iq_req,
     rq_sel_grant
 );
 
   `include "rq_defs.vh"
 
-  localparam ENTRY_W = (NUM_ENTRIES > 1) ? $clog2(NUM_ENTRIES) : 1;
   localparam NUM_PAIRS = NUM_ENTRIES * (NUM_ENTRIES - 1) / 2;
 
   input wire clk;
   input wire rst_n;
-  input wire [RQ_SLOTS-1:0] rq_stq_wr_valid;
-  input wire [RQ_SLOTS*ENTRY_W-1:0] rq_stq_wr_entry;
+  input wire [RQ_SLOTS*NUM_ENTRIES-1:0] rq_stq_wr_hot;
   input wire [RQ_NUM_PORTS*NUM_ENTRIES-1:0] rq_iq_req;
   output wire [RQ_NUM_PORTS*NUM_ENTRIES-1:0] rq_sel_grant;
 
@@ -32,23 +29,15 @@ module rq_sel_age #(
   // row e, column j: entry j is older than entry e
   wire [NUM_ENTRIES*NUM_ENTRIES-1:0] rq_sel_older;
 
-  wire [RQ_SLOTS*NUM_ENTRIES-1:0] rq_sel_wr_dec;
+  wire [RQ_SLOTS*NUM_ENTRIES-1:0] rq_sel_wr_dec = rq_stq_wr_hot;
   reg [NUM_ENTRIES-1:0] rq_sel_wr_en;
   reg [NUM_ENTRIES*RQ_SLOT_W-1:0] rq_sel_wr_slot;
 
-  genvar k;
   genvar i;
   genvar j;
   genvar p;
 
-  // write decode
-  generate
-    for (k = 0; k < RQ_SLOTS; k = k + 1) begin : g_dec
-      assign rq_sel_wr_dec[k*NUM_ENTRIES+:NUM_ENTRIES] =
-          {{(NUM_ENTRIES - 1) {1'b0}}, rq_stq_wr_valid[k]} << rq_stq_wr_entry[k*ENTRY_W+:ENTRY_W];
-    end
-  endgenerate
-
+  // written entries and their slots
   integer n;
   integer s;
   always @(*) begin

@@ -30,6 +30,7 @@ module rq_stq (
     rq_iq_port_cnt,
     rq_stq_wr_valid,
     rq_stq_wr_entry,
+    rq_stq_wr_hot,
     rq_stq_wr_port,
     rq_stq_wr_class,
     rq_stq_wr_src_tag,
@@ -88,6 +89,7 @@ module rq_stq (
   // queue write
   output reg [RQ_SLOTS-1:0] rq_stq_wr_valid;
   output reg [RQ_SLOTS*RQ_ENTRY_W-1:0] rq_stq_wr_entry;
+  output reg [RQ_SLOTS*NUM_ENTRIES-1:0] rq_stq_wr_hot;
   output reg [RQ_SLOTS*RQ_PORT_W-1:0] rq_stq_wr_port;
   output wire [RQ_SLOTS*RQ_CLASS_W-1:0] rq_stq_wr_class;
   output wire [SOURCES*RQ_TAG_W-1:0] rq_stq_wr_src_tag;
@@ -220,17 +222,26 @@ module rq_stq (
   end
 
   // free entries per region
+  // Each pick also comes as a one-hot over the whole queue, which the queue
+  // and the age matrix take as their write enables without a decode.
   wire [4*RQ_ENTRY_W-1:0] rq_stq_pick_index[0:RQ_NUM_REGIONS-1];
+  wire [4*NUM_ENTRIES-1:0] rq_stq_pick_hot[0:RQ_NUM_REGIONS-1];
   wire [3:0] rq_stq_pick_valid[0:RQ_NUM_REGIONS-1];
+  genvar pick;
 
   generate
     if (SPLIT) begin : g_split
+      wire [4*RQ_R5_SIZE-1:0] hot_r5;
+      wire [4*RQ_R6_SIZE-1:0] hot_r6;
+      wire [4*R7_SIZE-1:0] hot_r7;
+
       rq_stq_pick #(
           .WIDTH  (RQ_R5_SIZE),
           .INDEX_W(RQ_ENTRY_W)
       ) u_pick_r5 (
           .rq_pick_free (rq_iq_free_vec[RQ_R5_BASE+:RQ_R5_SIZE]),
           .rq_pick_index(rq_stq_pick_index[RQ_REGION_R5]),
+          .rq_pick_hot  (hot_r5),
           .rq_pick_valid(rq_stq_pick_valid[RQ_REGION_R5])
       );
 
@@ -240,6 +251,7 @@ module rq_stq (
       ) u_pick_r6 (
           .rq_pick_free (rq_iq_free_vec[RQ_R6_BASE+:RQ_R6_SIZE]),
           .rq_pick_index(rq_stq_pick_index[RQ_REGION_R6]),
+          .rq_pick_hot  (hot_r6),
           .rq_pick_valid(rq_stq_pick_valid[RQ_REGION_R6])
       );
 
@@ -249,8 +261,19 @@ module rq_stq (
       ) u_pick_r7 (
           .rq_pick_free (rq_iq_free_vec[RQ_R7_BASE+:R7_SIZE]),
           .rq_pick_index(rq_stq_pick_index[RQ_REGION_R7]),
+          .rq_pick_hot  (hot_r7),
           .rq_pick_valid(rq_stq_pick_valid[RQ_REGION_R7])
       );
+
+      // one-hots placed at their region's entries
+      for (pick = 0; pick < 4; pick = pick + 1) begin : g_hot
+        assign rq_stq_pick_hot[RQ_REGION_R5][pick*NUM_ENTRIES+:NUM_ENTRIES] =
+            {{(NUM_ENTRIES - RQ_R5_SIZE) {1'b0}}, hot_r5[pick*RQ_R5_SIZE+:RQ_R5_SIZE]} << RQ_R5_BASE;
+        assign rq_stq_pick_hot[RQ_REGION_R6][pick*NUM_ENTRIES+:NUM_ENTRIES] =
+            {{(NUM_ENTRIES - RQ_R6_SIZE) {1'b0}}, hot_r6[pick*RQ_R6_SIZE+:RQ_R6_SIZE]} << RQ_R6_BASE;
+        assign rq_stq_pick_hot[RQ_REGION_R7][pick*NUM_ENTRIES+:NUM_ENTRIES] =
+            {{(NUM_ENTRIES - R7_SIZE) {1'b0}}, hot_r7[pick*R7_SIZE+:R7_SIZE]} << RQ_R7_BASE;
+      end
     end else begin : g_full
       rq_stq_pick #(
           .WIDTH  (NUM_ENTRIES),
@@ -258,12 +281,15 @@ module rq_stq (
       ) u_pick (
           .rq_pick_free (rq_iq_free_vec),
           .rq_pick_index(rq_stq_pick_index[RQ_REGION_R7]),
+          .rq_pick_hot  (rq_stq_pick_hot[RQ_REGION_R7]),
           .rq_pick_valid(rq_stq_pick_valid[RQ_REGION_R7])
       );
 
       assign rq_stq_pick_index[RQ_REGION_R5] = {4 * RQ_ENTRY_W{1'b0}};
+      assign rq_stq_pick_hot[RQ_REGION_R5]   = {4 * NUM_ENTRIES{1'b0}};
       assign rq_stq_pick_valid[RQ_REGION_R5] = 4'd0;
       assign rq_stq_pick_index[RQ_REGION_R6] = {4 * RQ_ENTRY_W{1'b0}};
+      assign rq_stq_pick_hot[RQ_REGION_R6]   = {4 * NUM_ENTRIES{1'b0}};
       assign rq_stq_pick_valid[RQ_REGION_R6] = 4'd0;
     end
   endgenerate
@@ -296,6 +322,7 @@ module rq_stq (
   always @* begin
     rq_stq_placed_ds = {RQ_SLOTS{1'b0}};
     rq_stq_wr_entry = {RQ_SLOTS * RQ_ENTRY_W{1'b0}};
+    rq_stq_wr_hot = {RQ_SLOTS * NUM_ENTRIES{1'b0}};
     used = {3 * RQ_NUM_REGIONS{1'b0}};
     in_order = 1'b1;
     for (place = 0; place < RQ_SLOTS; place = place + 1) begin
@@ -314,6 +341,8 @@ module rq_stq (
         rq_stq_placed_ds[place] = 1'b1;
         rq_stq_wr_entry[place*RQ_ENTRY_W+:RQ_ENTRY_W] = region_base(used_region) +
             rq_stq_pick_index[used_region][used_count[1:0]*RQ_ENTRY_W+:RQ_ENTRY_W];
+        rq_stq_wr_hot[place*NUM_ENTRIES+:NUM_ENTRIES] =
+            rq_stq_pick_hot[used_region][used_count[1:0]*NUM_ENTRIES+:NUM_ENTRIES];
         used[used_region*3+:3] = used_count + 3'd1;
       end else if (rq_stq_valid_q[place]) begin
         in_order = 1'b0;

@@ -2,6 +2,7 @@
 module rq_stq_pick (
     rq_pick_free,
     rq_pick_index,
+    rq_pick_hot,
     rq_pick_valid
 );
 
@@ -29,6 +30,7 @@ module rq_stq_pick (
 
   input wire [WIDTH-1:0] rq_pick_free;
   output reg [PICKS*INDEX_W-1:0] rq_pick_index;
+  output reg [PICKS*WIDTH-1:0] rq_pick_hot;
   output wire [PICKS-1:0] rq_pick_valid;
 
   // Counts are thermometer codes saturating at four: bit k means more than k.
@@ -78,6 +80,7 @@ module rq_stq_pick (
 
   always @* begin
     rq_pick_index = {PICKS * INDEX_W{1'b0}};
+    rq_pick_hot   = {PICKS * WIDTH{1'b0}};
     for (position = 0; position < WIDTH; position = position + 1) begin
       if (position == 0) begin
         below = {PICKS{1'b0}};
@@ -86,6 +89,7 @@ module rq_stq_pick (
       end
       hit = below ^ {below[PICKS-2:0], 1'b1};
       for (pick = 0; pick < PICKS; pick = pick + 1) begin
+        rq_pick_hot[pick*WIDTH+position] = rq_pick_free[position] & hit[pick];
         if (rq_pick_free[position] && hit[pick]) begin
           rq_pick_index[pick*INDEX_W+:INDEX_W] = rq_pick_index[pick*INDEX_W+:INDEX_W] |
               position[INDEX_W-1:0];

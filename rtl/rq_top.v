@@ -156,6 +156,7 @@ module rq_top (
   // queue write
   wire [RQ_SLOTS-1:0] rq_stq_wr_valid;
   wire [RQ_SLOTS*RQ_ENTRY_W-1:0] rq_stq_wr_entry;
+  wire [RQ_SLOTS*RQ_NUM_ENTRIES-1:0] rq_stq_wr_hot;
   wire [RQ_SLOTS*RQ_PORT_W-1:0] rq_stq_wr_port;
   wire [RQ_SLOTS*RQ_CLASS_W-1:0] rq_stq_wr_class;
   wire [2*RQ_SLOTS*RQ_TAG_W-1:0] rq_stq_wr_src_tag;
@@ -312,6 +313,7 @@ module rq_top (
       .rq_iq_port_cnt(rq_iq_port_cnt),
       .rq_stq_wr_valid(rq_stq_wr_valid),
       .rq_stq_wr_entry(rq_stq_wr_entry),
+      .rq_stq_wr_hot(rq_stq_wr_hot),
       .rq_stq_wr_port(rq_stq_wr_port),
       .rq_stq_wr_class(rq_stq_wr_class),
       .rq_stq_wr_src_tag(rq_stq_wr_src_tag),
@@ -342,6 +344,7 @@ module rq_top (
       .rq_rpl_slot(rq_rpl_slot),
       .rq_stq_wr_valid(rq_stq_wr_valid),
       .rq_stq_wr_entry(rq_stq_wr_entry),
+      .rq_stq_wr_hot(rq_stq_wr_hot),
       .rq_stq_wr_port(rq_stq_wr_port),
       .rq_stq_wr_class(rq_stq_wr_class),
       .rq_stq_wr_src_tag(rq_stq_wr_src_tag),

@@ -88,6 +88,12 @@ module tb_iqsel;
       .rq_rpl_slot(rq_rpl_slot),
       .rq_stq_wr_valid(rq_stq_wr_valid),
       .rq_stq_wr_entry(rq_stq_wr_entry),
+      .rq_stq_wr_hot({
+        N'(rq_stq_wr_valid[3]) << rq_stq_wr_entry[3*EW+:EW],
+        N'(rq_stq_wr_valid[2]) << rq_stq_wr_entry[2*EW+:EW],
+        N'(rq_stq_wr_valid[1]) << rq_stq_wr_entry[1*EW+:EW],
+        N'(rq_stq_wr_valid[0]) << rq_stq_wr_entry[0*EW+:EW]
+      }),
       .rq_stq_wr_port(rq_stq_wr_port),
       .rq_stq_wr_class(rq_stq_wr_class),
       .rq_stq_wr_src_tag(rq_stq_wr_src_tag),
