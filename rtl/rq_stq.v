@@ -316,6 +316,7 @@ module rq_stq (
   reg [2:0] used_count;
   reg room;
   reg in_order;
+  reg [2:0] valid_count;
   integer place;
   integer region;
 
@@ -346,6 +347,19 @@ module rq_stq (
         used[used_region*3+:3] = used_count + 3'd1;
       end else if (rq_stq_valid_q[place]) begin
         in_order = 1'b0;
+      end
+    end
+
+    // In the full build the k-th valid op takes the k-th free entry or none,
+    // so its one-hot needs no placement result. An op without room finds it
+    // empty, and so does every op behind it.
+    valid_count = 3'd0;
+    if (!SPLIT) begin
+      for (place = 0; place < RQ_SLOTS; place = place + 1) begin
+        rq_stq_wr_hot[place*NUM_ENTRIES+:NUM_ENTRIES] = rq_stq_valid_q[place] ?
+            rq_stq_pick_hot[RQ_REGION_R7][valid_count[1:0]*NUM_ENTRIES+:NUM_ENTRIES] :
+            {NUM_ENTRIES{1'b0}};
+        valid_count = valid_count + {2'd0, rq_stq_valid_q[place]};
       end
     end
   end
@@ -405,7 +419,15 @@ module rq_stq (
   wire [RQ_SLOTS-1:0] rq_stq_done_ds = ~rq_stq_valid_q | rq_stq_placed_ds;
   wire [RQ_SLOTS-1:0] rq_stq_stuck_ds = rq_stq_valid_q & ~rq_stq_killed_ds & ~rq_stq_placed_ds;
 
-  assign rq_stq_take = &rq_stq_done_ds;
+  // In the full build every valid op is placed exactly when there is a free
+  // entry for the last of them, so the early valid count picks one room bit.
+  wire [2:0] rq_stq_valid_count = {2'd0, rq_stq_valid_q[0]} + {2'd0, rq_stq_valid_q[1]} +
+      {2'd0, rq_stq_valid_q[2]} + {2'd0, rq_stq_valid_q[3]};
+  wire [1:0] rq_stq_last_pick = rq_stq_valid_count[1:0] - 2'd1;
+  wire rq_stq_room_all = (rq_stq_valid_count == 3'd0) |
+      rq_stq_pick_valid[RQ_REGION_R7][rq_stq_last_pick];
+
+  assign rq_stq_take = SPLIT ? &rq_stq_done_ds : rq_stq_room_all;
 
   always @* begin
     rq_stq_wr_valid = rq_stq_valid_q & rq_stq_placed_ds;
