@@ -210,3 +210,36 @@ op that holds the bit of a load killed in M is younger than the branch and is
 killed in M as well, so only dead state sees the difference. We do this to
 keep the branch-resolve inputs off the snoop paths of those three units, where
 the kill would otherwise reach every queue write through the confirm.
+
+Storage in flops
+----------------
+
+The uncompared store of the queue and the checkpoint images are flop arrays
+with per-row write enables and read muxes, not memories behind a RAM
+wrapper. Both need more ports in one cycle than a one- or two-port memory
+gives, as the RTL shows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Size
+     - Writes a cycle
+     - Reads a cycle
+   * - queue store in ``rq_iq``
+     - 64 entries of 92 bits (payload 64, checkpoint tag 4, class 3 and three
+       tags of 7)
+     - 4, one per DS slot
+     - 6, one per issue port in IS
+   * - checkpoint images in ``rq_ren``
+     - 16 images of 32 x 7 bits
+     - 4, one per branch slot of the RN2 bundle
+     - 1, a whole image of 224 bits for the restore
+
+With memories of one or two ports the store would need a copy for every read
+port and a bank for every write slot, and the muxes around them would cost
+more than the flops. The restore reads all of one image at once and loads it
+into the speculative map at the end of the mispredict cycle, so RN1 renames
+from the restored map in the next cycle. A synchronous memory would deliver
+the image a cycle later, which breaks the one-cycle restore, and a bundle of
+four branches writes four images in one cycle.
