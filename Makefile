@@ -188,20 +188,20 @@ synth:
 	@mkdir -p $(SYNTH_DIR)
 	$(call synth_cmd,$(call RTL_LIST,$(BUILD)),$(TOP),$(SYNTH_SDC),$(SYNTH_DIR),rq_iq rq_sel,u_iqsel.u_sel/*,u_iqsel.u_iq/*,)
 
-# Gate-level runs of the full-build netlist on the kit's cell models. Every
+# Gate-level runs of the build's netlist on the kit's cell models. Every
 # register starts at X, and the register-state invariant is left out because a
 # netlist has none of the internal names it reads. A netlist newer than the RTL
 # is reused.
 GLS_DIR := build/gls
-GLS_NETLIST := build/synth/full/$(TOP).v
+GLS_NETLIST = $(SYNTH_DIR)/$(TOP).v
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_TESTS = $(or $(TEST),chain reset_mid)
-GLS_RUNS = $(foreach test,$(GLS_TESTS),full.$(test).$(SEED))
-GLS_FILES = $(SIM_NETLIST_OPTS) $(call sim_define,RQ_GATE_LEVEL) $(GLS_NETLIST) \
+GLS_RUNS = $(foreach test,$(GLS_TESTS),$(BUILD).$(test).$(SEED))
+GLS_FILES = $(SIM_NETLIST_OPTS) $(call sim_define,RQ_GATE_LEVEL) build/synth/$(1)/$(TOP).v \
 	$(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(GLS_CELL_DIR)/empty.v -f $(GLS_DIR)/tb.f
 
-$(GLS_NETLIST): rtl/rq_full.f $(wildcard rtl/*.v rtl/*.vh rtl/full/*) $(SYNTH_SDC)
-	@$(MAKE) --no-print-directory synth BUILD=full
+$(GLS_NETLIST): $(call RTL_LIST,$(BUILD)) $(wildcard rtl/*.v rtl/*.vh rtl/$(BUILD)/*) $(SYNTH_SDC)
+	@$(MAKE) --no-print-directory synth BUILD=$(BUILD)
 
 # the testbench without the checkers bound into the RTL units
 $(GLS_DIR)/tb.f: dv/tb.f
@@ -211,11 +211,11 @@ $(GLS_DIR)/tb.f: dv/tb.f
 $(GLS_DIR)/%.result: TEST_DIR := $(GLS_DIR)
 $(GLS_DIR)/%.result: $(GLS_DIR)/tb.f FORCE
 	$(eval fields := $(subst ., ,$*))
-	$(call run_sim,$*,$(word 2,$(fields)),$(GLS_FILES),tb,$(word 3,$(fields)),,+TEST=$(word 2,$(fields)),)
+	$(call run_sim,$*,$(word 2,$(fields)),$(call GLS_FILES,$(word 1,$(fields))),tb,$(word 3,$(fields)),,+TEST=$(word 2,$(fields)),)
 
 gls: TEST_DIR := $(GLS_DIR)
 gls: $(GLS_NETLIST)
-	@grep -s ' cells' build/synth/full/summary.txt || true
+	@grep -s ' cells' $(SYNTH_DIR)/summary.txt || true
 	@rm -f $(foreach run,$(GLS_RUNS),$(GLS_DIR)/$(run).result)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach run,$(GLS_RUNS),$(GLS_DIR)/$(run).result) || true
 	$(call summarize,$(GLS_RUNS))
