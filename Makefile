@@ -244,6 +244,8 @@ pnr:
 	done; \
 	if [ $$status -eq 0 ]; then echo "pnr passed"; else echo "pnr failed"; exit 1; fi
 
+# inputs.sha256 records the sources and settings of the run, so a layout can be
+# matched to the tree it came from.
 # A block passes with every net routed, no router violation and no negative
 # setup or hold slack at either corner.
 pnr-%:
@@ -251,6 +253,7 @@ pnr-%:
 	@mkdir -p $(PNR_WORK)
 	@date +%s > $(PNR_WORK)/start_time
 	@cp $(call RTL_LIST,$(BUILD)) $(PNR_WORK)/files.f
+	@sha256sum rtl/*.v rtl/*.vh rtl/$(BUILD)/* $(SYNTH_SDC) syn/config.mk syn/*.tcl tools/* > $(PNR_WORK)/inputs.sha256
 	$(call synth_cmd,$(PNR_WORK)/files.f,$*,$(SYNTH_SDC),$(PNR_WORK),,,,$(or $(PNR_PARAMS),$(PNR_PARAMS_$*)),$(abspath $(PNR_WORK)/stages))
 	$(call pnr_cmd,syn/config.mk,$(PNR_WORK),DESIGN_NAME=$* SYNTH_NETLIST_FILES=$(abspath $(PNR_WORK)/$*.v)) \
 		> $(PNR_WORK)/flow.log 2>&1 || { tail -n 20 $(PNR_WORK)/flow.log; exit 1; }
