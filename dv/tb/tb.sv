@@ -330,6 +330,7 @@ module tb;
     end
     u_chk.check_ports(ready_prev, rq_iss_valid, rq_rpt_valid, rq_cmt_valid);
     check_order(uids, rq_iss_kill);
+    check_recover_event();
     check_events(since_reset);
     check_ready(since_reset);
 `ifndef RQ_GATE_LEVEL
@@ -534,5 +535,6 @@ module tb;
   `include "rq_tb_reset.svh"
   `include "rq_tb_order.svh"
   `include "rq_tb_stray.svh"
+  `include "rq_tb_events.svh"
 
 endmodule
