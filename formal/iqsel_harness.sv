@@ -98,6 +98,13 @@ module iqsel_harness #(
         rq_stq_wr_src_ematch[s*RQ_NUM_LATE_BUSES+b] = rq_sel_ewk_valid[b] &&
             rq_sel_ewk_tag[b*TW+:TW] == rq_stq_wr_src_tag[s*TW+:TW];
 
+  // one-hot write vector, as DS drives it
+  reg [RQ_SLOTS*N-1:0] rq_stq_wr_hot;
+  integer h;
+  always @*
+    for (h = 0; h < RQ_SLOTS; h = h + 1)
+      rq_stq_wr_hot[h*N+:N] = {{(N - 1) {1'b0}}, rq_stq_wr_valid[h]} << rq_stq_wr_entry[h*EW+:EW];
+
   rq_iqsel #(
       .NUM_ENTRIES(N),
       .SPLIT(SPLIT),
@@ -114,6 +121,7 @@ module iqsel_harness #(
       .rq_rpl_slot(rq_rpl_slot),
       .rq_stq_wr_valid(rq_stq_wr_valid),
       .rq_stq_wr_entry(rq_stq_wr_entry),
+      .rq_stq_wr_hot(rq_stq_wr_hot),
       .rq_stq_wr_port(rq_stq_wr_port),
       .rq_stq_wr_class(rq_stq_wr_class),
       .rq_stq_wr_src_tag(rq_stq_wr_src_tag),
