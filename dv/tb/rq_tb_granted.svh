@@ -214,8 +214,8 @@
       else granted_hits[first_probe.port]++;
       if (kill.next_on[first_probe.port] >= 0) begin
         granted_other_next++;
-        $display("NOTE granted class %0d: port %0d showed op %0d in M+1 in place of the killed op",
-                 cls, first_probe.port, kill.next_on[first_probe.port]);
+        fail($sformatf("granted class %0d: port %0d showed op %0d in M+1 in place of the killed op",
+                       cls, first_probe.port, kill.next_on[first_probe.port]));
       end
     end
   endtask

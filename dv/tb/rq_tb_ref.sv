@@ -309,9 +309,11 @@ module rq_tb_ref;
     end
   endtask
 
-  // ops killed this cycle by a mispredict may or may not get a port kill
+  // An op on its port that a mispredict kills gets a port kill next cycle only if it may: when
+  // it also depended on a load cancelled in this cycle, the kill is free either way.
   task automatic after_resolve();
-    for (int p = 0; p < 6; p++) if (on_port[p] >= 0 && ops[on_port[p]].killed) expect_kill[p] = 2;
+    for (int p = 0; p < 6; p++)
+      if (on_port[p] >= 0 && ops[on_port[p]].killed && expect_kill[p] == 1) expect_kill[p] = 2;
   endtask
 
   task automatic on_wakeup(int uid);
