@@ -29,14 +29,16 @@ module rq_iq_chk #(
   localparam int ENTRY_W = $clog2(NUM_ENTRIES);
 
   // a write lands as valid unless this cycle's kill or flush removes the op
+  // $past takes the port slices, not wires declared in the loop. Verilator
+  // 5.052 gives every copy of the loop the $past of the first copy's wire.
   for (genvar k = 0; k < 4; k++) begin : g_write
-    wire [ENTRY_W-1:0] entry = rq_stq_wr_entry[k*ENTRY_W+:ENTRY_W];
-    wire killed = |(rq_stq_wr_mask[k*16+:16] & rq_ren_kill_vec) || rq_flush;
-
     a_write_lands :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rq_stq_wr_valid[k] |=> rq_iq_valid_q[$past(entry)] == !$past(killed))
-    else $error("rq_iq: slot %0d write into entry %0d has the wrong valid", k, $past(entry));
+        rq_stq_wr_valid[k] |=> rq_iq_valid_q[$past(rq_stq_wr_entry[k*ENTRY_W+:ENTRY_W])] ==
+        !$past(|(rq_stq_wr_mask[k*16+:16] & rq_ren_kill_vec) || rq_flush))
+    else
+      $error("rq_iq: slot %0d write into entry %0d has the wrong valid", k,
+             $past(rq_stq_wr_entry[k*ENTRY_W+:ENTRY_W]));
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
