@@ -453,7 +453,10 @@ module tb;
     if (u_chk.idle_cycles == u_chk.watchdog_limit - 1) show_head();
     u_chk.watchdog(ops_in_flight(), uids.size() != 0);
 
-    ready_prev = rq_iss_ready;
+    // The units' own ready bits, because rq_iss_ready is joined from six
+    // output ports and Verilator updates it only after this process yields.
+    ready_prev = {u_exe5.iss_ready, u_exe4.iss_ready, u_exe3.iss_ready, u_exe2.iss_ready,
+                  u_exe1.iss_ready, u_exe0.iss_ready};
     iss_prev = rq_iss_valid;
     renamed_prev = $countones(rq_rpt_valid);
     flush_prev = rq_flush;
