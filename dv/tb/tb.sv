@@ -269,7 +269,7 @@ module tb;
     flush_prev = 0;
     mispredict_prev = 0;
     cancel_prev = 0;
-    cycle_body();
+    run_cycle(0);
   endtask
 
   function automatic bit [15:0] events();
@@ -293,11 +293,42 @@ module tb;
   endfunction
 
   task automatic tick();
-    @(posedge clk);
-    #1;
-    cycle++;
+    run_cycle(1);
+  endtask
+
+  // Under Verilator a task is inlined at every call, and one copy of
+  // cycle_body for each test's call of tick took the build past ten minutes,
+  // so there the cycle runs in a process of its own.
+`ifdef VERILATOR
+  bit cycle_request;
+  bit cycle_after_edge;
+
+  always begin
+    wait (cycle_request);
+    if (cycle_after_edge) begin
+      @(posedge clk);
+      #1;
+      cycle++;
+    end
+    cycle_body();
+    cycle_request = 0;
+  end
+
+  task automatic run_cycle(bit after_edge);
+    cycle_after_edge = after_edge;
+    cycle_request = 1;
+    wait (!cycle_request);
+  endtask
+`else
+  task automatic run_cycle(bit after_edge);
+    if (after_edge) begin
+      @(posedge clk);
+      #1;
+      cycle++;
+    end
     cycle_body();
   endtask
+`endif
 
   // one cycle: check outputs, decide inputs, update the models
   task automatic cycle_body();

@@ -251,11 +251,32 @@ module tb_fl;
     return -1;
   endfunction
 
+  // Under Verilator a task is inlined at every call, so there the cycle runs
+  // in a process of its own and the build holds one copy of it.
+`ifdef VERILATOR
+  bit step_request;
+
+  always begin
+    wait (step_request);
+    step_body();
+    step_request = 0;
+  end
+
+  task automatic step();
+    step_request = 1;
+    wait (!step_request);
+  endtask
+`else
+  task automatic step();
+    step_body();
+  endtask
+`endif
+
   // drive one cycle from the stimulus, advance, update the model, check
   // Inputs are driven with blocking writes 1 ns after the edge. Verilator
   // keeps only one of several non-blocking writes that a suspended process
   // makes to one variable in a time step.
-  task automatic step();
+  task automatic step_body();
     ckset_t kill;
     ckset_t clear;
     ckset_t release_set;

@@ -845,8 +845,28 @@ module tb_iqsel;
   endtask
 
   // one clock cycle
+  // Under Verilator a task is inlined at every call, so there the cycle runs
+  // in a process of its own and the build holds one copy of it.
+`ifdef VERILATOR
+  bit step_request;
+
+  always begin
+    wait (step_request);
+    step_body();
+    step_request = 0;
+  end
 
   task automatic step();
+    step_request = 1;
+    wait (!step_request);
+  endtask
+`else
+  task automatic step();
+    step_body();
+  endtask
+`endif
+
+  task automatic step_body();
     model_buses();
     in_flush = force_flush || ($urandom_range(999) < k_flush_permille);
     force_flush = 0;
