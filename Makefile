@@ -300,7 +300,7 @@ equiv-%:
 # points; the runs are listed in dv/cov/runs.list
 .PHONY: coverage
 coverage:
-	@JOBS=$(JOBS) dv/cov/run.sh
+	@JOBS=$(JOBS) RUN_TIMEOUT=$(RUN_TIMEOUT) dv/cov/run.sh
 
 # deliberate RTL faults, applied to copies of rtl/ only
 mutants:

@@ -1,82 +1,114 @@
 #!/bin/bash
-# Line and branch coverage of the RTL under Verilator
+# Line and branch coverage of the RTL under Verilator, with the test plan's cover points
 set -u
 out=build/cov
 jobs=${JOBS:-$(nproc)}
 timeout_s=${RUN_TIMEOUT:-900}
-mkdir -p $out
-rm -rf $out/runs $out/merged.dat $out/merged.info $out/summary.txt
+rm -rf $out/runs $out/merged.dat $out/summary.txt $out/misses.txt
+mkdir -p $out/runs
+verilator --version
 
-# The C++ is built without optimization, because the inlined test sequences
-# make one very large function that takes gcc over ten minutes at -Os.
-vflags="--binary --timing --assert --coverage-line --coverage-user --timescale 1ns/1ps
-  -Wno-fatal -Wno-lint -Wno-style -j $jobs dv/cov/coverage.vlt"
-cflags="OPT=-O0 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# Every build splits its C++ into many small files and functions, because
+# gcc's time grows much faster than the size of one function. The hot code is
+# built at -O1 and the run-once setup code, which holds the coverage tables,
+# at -O0. All builds are compiled by one make, so they share the job slots.
+vflags="--cc --exe --main --timing --assert --coverage-line --coverage-user --timescale 1ns/1ps
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
+  --output-split 20000 --output-split-cfuncs 2000 dv/cov/coverage.vlt"
+cflags="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
-build() {
+# name, top, sources
+builds=(
+  "full tb -f rtl/rq_full.f -f dv/tb.f dv/cov/cover_points.sv"
+  "split tb -f rtl/rq_split.f -f dv/tb.f dv/cov/cover_points.sv"
+  "fl tb_fl -f dv/unit/fl.f"
+  "iqsel tb_iqsel -f dv/unit/iqsel.f"
+)
+
+verilate() {
   local name=$1 top=$2
   shift 2
   rm -rf $out/$name
   mkdir -p $out/$name
-  verilator $vflags -MAKEFLAGS "$cflags" "$@" --top-module $top -Mdir $out/$name -o sim \
-    > $out/$name/build.log 2>&1
+  verilator $vflags "$@" --top-module $top -Mdir $out/$name -o sim > $out/$name/build.log 2>&1
 }
 
-# builds
-start=$(date +%s)
-builds="full split fl iqsel"
-for b in full split; do
-  build $b tb -f rtl/rq_$b.f -f dv/tb.f dv/cov/cover_points.sv &
+start=$SECONDS
+for line in "${builds[@]}"; do
+  verilate $line &
 done
-build fl tb_fl -f dv/unit/fl.f &
-build iqsel tb_iqsel -f dv/unit/iqsel.f &
 wait
-status=0
-for b in $builds; do
-  if [ ! -x $out/$b/sim ]; then echo "BUILD $b failed (log $out/$b/build.log)"; status=1; fi
-done
-echo "builds took $(( $(date +%s) - start )) s"
+echo "verilation took $(( SECONDS - start )) s"
 
-# runs
-start=$(date +%s)
-mkdir -p $out/runs
-awk '!/^[[:space:]]*(#|$)/' dv/cov/runs.list | while read -r b test seed; do
-  if [ "$b" = unit ]; then
-    echo "$test $test $seed unit.$test.$seed tb_$test"
-  else
-    echo "$b $test $seed $b.$test.$seed $test"
-  fi
-done > $out/runs/list
+start=$SECONDS
+{
+  echo "all:"
+  for line in "${builds[@]}"; do
+    set -- $line
+    echo "all: $1"
+    echo "$1:"
+    echo "	+@\$(MAKE) -C $out/$1 -f V$2.mk $cflags >> $out/$1/build.log 2>&1 || echo 'BUILD $1 failed (log $out/$1/build.log)'"
+  done
+} > $out/builds.mk
+make -s -j $jobs -f $out/builds.mk
+echo "compilation took $(( SECONDS - start )) s"
+status=0
+for line in "${builds[@]}"; do
+  set -- $line
+  [ -x $out/$1/sim ] || status=1
+done
+
+# runs: build, test (a unit testbench's name for its own builds) and seed
+awk '!/^[[:space:]]*(#|$)/ { print $1, $2, $3 }' dv/cov/runs.list > $out/runs/list
 
 run_one() {
-  local b=$1 test=$2 seed=$3 name=$4 pass=$5 dir=$out/runs/$4 verdict
+  local build=$1 test=$2 seed=$3 name=$1.$2.$3 dir rc verdict
+  dir=$out/runs/$name
   mkdir -p $dir
-  timeout $timeout_s $out/$b/sim +TEST=$test +verilator+seed+$seed \
+  if [ ! -x $out/$build/sim ]; then
+    echo "BUILD $name" | tee $dir/result
+    return
+  fi
+  timeout $timeout_s $out/$build/sim +TEST=$test +verilator+seed+$seed +verilator+rand+reset+2 \
     +verilator+coverage+file+$dir/coverage.dat > $dir/log 2>&1
   rc=$?
-  if [ ! -x $out/$b/sim ]; then verdict=BUILD
-  elif [ $rc -eq 124 ]; then verdict=TIMEOUT
-  elif [ $rc -eq 0 ] && grep -qw "TEST $pass PASS" $dir/log; then verdict=PASS
-  else verdict=FAIL; fi
+  if [ $rc -eq 124 ]; then verdict=TIMEOUT
+  elif [ $rc -ne 0 ] || ! grep -qw "TEST $test PASS" $dir/log; then verdict=FAIL
+  elif [ ! -s $dir/coverage.dat ]; then verdict=NODATA
+  else verdict=PASS; fi
   echo "$verdict $name exit=$rc" | tee $dir/result
 }
 export -f run_one
 export out timeout_s
-xargs -P $jobs -L 1 bash -c 'run_one "$@"' _ < $out/runs/list
-echo "runs took $(( $(date +%s) - start )) s"
-passed=$(cat $out/runs/*/result | grep -c '^PASS ')
-failed=$(cat $out/runs/*/result | grep -vc '^PASS ')
-grep -hv '^PASS ' $out/runs/*/result | sed 's/^/failed: /'
-[ $failed -eq 0 ] || status=1
 
-# merge and summary
+start=$SECONDS
+xargs -P $jobs -L 1 bash -c 'run_one "$@"' _ < $out/runs/list
+echo "runs took $(( SECONDS - start )) s"
+
+# coverage of the passed runs only
+passed=0
+failed=0
+while read -r build test seed; do
+  result=$out/runs/$build.$test.$seed/result
+  if grep -qs '^PASS ' $result; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+    rm -f $out/runs/$build.$test.$seed/coverage.dat
+  fi
+done < $out/runs/list
 dats=$(ls $out/runs/*/coverage.dat 2>/dev/null)
-if [ -z "$dats" ]; then echo "no coverage data"; exit 1; fi
-verilator_coverage --write $out/merged.dat $dats > /dev/null
-verilator_coverage --write-info $out/merged.info $out/merged.dat > /dev/null
-rm -rf $out/annotate
-verilator_coverage --annotate $out/annotate --annotate-min 1 $out/merged.dat > /dev/null
-python3 dv/cov/summary.py $out/merged.dat $out/runs dv/cov/exclusions > $out/summary.txt || status=1
+if [ -n "$dats" ]; then
+  verilator_coverage --write $out/merged.dat $dats > /dev/null
+  rm -rf $out/annotate
+  verilator_coverage --annotate $out/annotate --annotate-min 1 $out/merged.dat > /dev/null
+fi
+python3 dv/cov/summary.py $out/runs dv/cov/exclusions --misses $out/misses.txt > $out/summary.txt || status=1
 cat $out/summary.txt
+while read -r build test seed; do
+  result=$out/runs/$build.$test.$seed/result
+  grep -qs '^PASS ' $result || echo "failed: $(cat $result 2>/dev/null || echo "$build.$test.$seed no result")"
+done < $out/runs/list
+[ $failed -eq 0 ] || status=1
 echo "$passed passed, $failed failed"
 exit $status

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Per-file line and branch coverage of rtl/*.v from merged Verilator data."""
+"""RTL line and branch coverage and the test plan's cover points, from Verilator data."""
+import argparse
 import collections
 import glob
 import os
@@ -7,15 +8,25 @@ import re
 import sys
 
 GOAL = 90.0
-BRANCH_KINDS = {"if", "else", "elsif", "case"}
+
+# the corner cases the requirements name, each of which must be hit
+REQUIRED = [
+    "cover_broadcast_with_dispatch",
+    "cover_mispredict_with_cancel",
+    "cover_bundle_same_rd",
+    "cover_flush_pool_low",
+    "cover_wide_burst",
+]
 
 
 def read_points(path):
     points = []
     with open(path, errors="replace") as handle:
-        for line in handle:
-            if not line.startswith("C '"):
+        for number, line in enumerate(handle, 1):
+            if line.startswith("#") or not line.strip():
                 continue
+            if not line.startswith("C '"):
+                raise ValueError(f"{path}:{number}: unexpected line")
             body, count = line.rsplit("'", 1)
             fields = dict(f.split("\x02", 1) for f in body[3:].split("\x01") if "\x02" in f)
             fields["count"] = int(count)
@@ -30,84 +41,152 @@ def read_exclusions(path):
             if not line.strip() or line.startswith("#"):
                 continue
             parts = [part.strip() for part in line.rstrip("\n").split("|")]
-            if len(parts) != 3 or not all(parts):
-                sys.exit(f"{path}:{number}: want 'file | source text | reason'")
+            if len(parts) != 4 or not all(parts):
+                raise ValueError(f"{path}:{number}: want 'file | source text | kinds | reason'")
+            parts[2] = set(parts[2].split())
             rules.append(parts)
     return rules
 
 
-def main(merged, runs_dir, exclusions_path):
-    rules = read_exclusions(exclusions_path)
-    sources = {}
-    used = collections.Counter()
-    lines = collections.defaultdict(dict)
-    branches = collections.defaultdict(lambda: [0, 0])
-    excluded = collections.defaultdict(lambda: [0, 0])
+def is_branch(point):
+    # Verilator files if/else and ?: outcomes as branch points and case items as lines
+    return point["t"] == "branch" or (point["t"] == "line" and point.get("o") == "case")
 
-    for point in read_points(merged):
-        name = point.get("f", "")
-        if point.get("t") != "line" or not re.fullmatch(r"rtl/[^/]+\.v", name):
-            continue
-        if name not in sources:
+
+class Coverage:
+    """Line and branch points of rtl/, merged over instances and builds by source position."""
+
+    def __init__(self, rules):
+        self.rules = rules
+        self.sources = {}
+        self.lines = collections.defaultdict(dict)
+        self.branches = collections.defaultdict(dict)
+        self.excluded = collections.defaultdict(set)
+        self.used = collections.defaultdict(set)
+
+    def text(self, name, number):
+        if name not in self.sources:
             with open(name) as handle:
-                sources[name] = handle.read().split("\n")
+                self.sources[name] = handle.read().split("\n")
+        lines = self.sources[name]
+        return lines[number - 1] if number <= len(lines) else ""
+
+    def add(self, point):
+        name = point.get("f", "")
+        if point.get("t") not in ("line", "branch") or not re.fullmatch(r"rtl/[^/]+\.v", name):
+            return
+        number = int(point["l"])
+        kind = point.get("o", "")
+        key = (number, int(point.get("n", 0)), point["t"], kind)
+        text = self.text(name, number)
+        for rule in self.rules:
+            if rule[0] == name and rule[1] in text and kind in rule[2]:
+                self.used[id(rule)].add(key)
+                self.excluded[name].add(key)
+                return
+        if is_branch(point):
+            self.branches[name][key] = self.branches[name].get(key, 0) + point["count"]
         spans = set()
         for item in point.get("S", point["l"]).split(","):
             first, _, last = item.partition("-")
             spans.update(range(int(first), int(last or first) + 1))
-        number = int(point["l"])
-        text = sources[name][number - 1] if number <= len(sources[name]) else ""
-        rule = next((r for r in rules if r[0] == name and r[1] in text), None)
-        is_branch = point.get("o") in BRANCH_KINDS
-        if rule:
-            used[tuple(rule)] += 1
-            excluded[name][1 if is_branch else 0] += 1
-            continue
         for span in spans:
-            lines[name][span] = lines[name].get(span, 0) + point["count"]
-        if is_branch:
-            branches[name][0] += 1
-            branches[name][1] += point["count"] > 0
+            self.lines[name][span] = self.lines[name].get(span, 0) + point["count"]
 
-    print(f"{'file':24} {'lines':>13} {'line %':>7} {'branches':>13} {'branch %':>8} {'excluded':>9}")
-    total = [0, 0, 0, 0]
-    for name in sorted(set(lines) | set(branches)):
-        line_total = len(lines[name])
-        line_hit = sum(1 for count in lines[name].values() if count > 0)
-        branch_total, branch_hit = branches[name]
-        total = [total[0] + line_hit, total[1] + line_total, total[2] + branch_hit, total[3] + branch_total]
-        print(f"{name:24} {line_hit:6}/{line_total:<6} {100.0 * line_hit / max(line_total, 1):7.1f} "
-              f"{branch_hit:6}/{branch_total:<6} {(100.0 * branch_hit / branch_total) if branch_total else float('nan'):8.1f} "
-              f"{sum(excluded[name]):9}")
+    def table(self, title):
+        print(title)
+        print(f"  {'file':22} {'lines':>11} {'%':>6} {'branches':>11} {'%':>6} {'excluded':>9}")
+        total = [0, 0, 0, 0]
+        for name in sorted(set(self.lines) | set(self.branches)):
+            line_hit = sum(1 for count in self.lines[name].values() if count)
+            line_all = len(self.lines[name])
+            branch_hit = sum(1 for count in self.branches[name].values() if count)
+            branch_all = len(self.branches[name])
+            total = [total[0] + line_hit, total[1] + line_all, total[2] + branch_hit, total[3] + branch_all]
+            print(f"  {name:22} {line_hit:5}/{line_all:<5} {percent(line_hit, line_all):>6} "
+                  f"{branch_hit:5}/{branch_all:<5} {percent(branch_hit, branch_all):>6} "
+                  f"{len(self.excluded[name]):9}")
+        print(f"  {'total':22} {total[0]:5}/{total[1]:<5} {percent(total[0], total[1]):>6} "
+              f"{total[2]:5}/{total[3]:<5} {percent(total[2], total[3]):>6}")
+        return total
 
-    print("\nexclusions (points, reason)")
-    for rule in rules:
-        print(f"  {used[tuple(rule)]:4}  {rule[0]}: {rule[1]} -- {rule[2]}")
-        if not used[tuple(rule)]:
-            print(f"  warning: the exclusion above matched nothing")
+    def misses(self, path):
+        with open(path, "w") as handle:
+            for name in sorted(self.branches):
+                for key, count in sorted(self.branches[name].items()):
+                    if not count:
+                        handle.write(f"{name}:{key[0]} {key[3]}: {self.text(name, key[0]).strip()}\n")
+            for name in sorted(self.lines):
+                for number, count in sorted(self.lines[name].items()):
+                    if not count:
+                        handle.write(f"{name}:{number} line: {self.text(name, number).strip()}\n")
 
-    print("\ncover points (hits per build)")
+
+def percent(hit, total):
+    return f"{100.0 * hit / total:.1f}" if total else "-"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("runs", help="folder with one folder per run holding coverage.dat")
+    parser.add_argument("exclusions")
+    parser.add_argument("--misses", help="file to list every missed line and branch in")
+    args = parser.parse_args()
+
+    ok = True
+    rules = read_exclusions(args.exclusions)
+    merged = Coverage(rules)
+    per_build = collections.defaultdict(lambda: Coverage(rules))
     hits = collections.defaultdict(collections.Counter)
     builds = set()
-    for dat in sorted(glob.glob(os.path.join(runs_dir, "*", "coverage.dat"))):
-        build = os.path.basename(os.path.dirname(dat)).split(".")[0]
-        for point in read_points(dat):
-            if point.get("t") == "user" and point.get("f", "").startswith("dv/cov/"):
-                builds.add(build)
-                with open(point["f"]) as handle:
-                    label = handle.read().split("\n")[int(point["l"]) - 1].split(":")[0].strip()
-                hits[label][build] += point["count"]
-    for label in sorted(hits):
-        print(f"  {label:34} " + "  ".join(f"{b} {hits[label][b]:7}" for b in sorted(builds)))
 
-    line_pct = 100.0 * total[0] / max(total[1], 1)
-    branch_pct = 100.0 * total[2] / max(total[3], 1)
-    verdict = "met" if line_pct >= GOAL and branch_pct >= GOAL else "not met"
-    print(f"\ntotal lines {total[0]}/{total[1]} {line_pct:.1f}%, "
-          f"branches {total[2]}/{total[3]} {branch_pct:.1f}%")
-    print(f"goal {GOAL:.0f}% of lines and branches: {verdict}")
-    return verdict == "met"
+    dats = sorted(glob.glob(os.path.join(args.runs, "*", "coverage.dat")))
+    if not dats:
+        print("no coverage data")
+        return 1
+    for dat in dats:
+        build = os.path.basename(os.path.dirname(dat)).split(".")[0]
+        builds.add(build)
+        for point in read_points(dat):
+            merged.add(point)
+            per_build[build].add(point)
+            if point.get("t") == "user" and point.get("f", "").startswith("dv/cov/"):
+                hits[point["o"]][build] += point["count"]
+
+    for build in sorted(per_build):
+        per_build[build].table(f"{build} runs alone")
+        print()
+    line_hit, line_all, branch_hit, branch_all = merged.table("all runs merged")
+    if args.misses:
+        merged.misses(args.misses)
+
+    print("\nexclusions (points, file, source text, kinds, reason)")
+    for rule in rules:
+        print(f"  {len(merged.used[id(rule)]):4}  {rule[0]} | {rule[1]} | {' '.join(sorted(rule[2]))} | {rule[3]}")
+        if not merged.used[id(rule)]:
+            print("  the exclusion above matched no point")
+            ok = False
+
+    print("\ncover points, hits per run group")
+    required_hit = 0
+    for label in sorted(set(hits) | set(REQUIRED)):
+        counts = "  ".join(f"{b} {hits[label][b]:6}" for b in sorted(builds))
+        state = "hit" if sum(hits[label].values()) else "not hit"
+        need = "required" if label in REQUIRED else ""
+        print(f"  {label:32} {state:8} {need:8}  {counts}")
+        required_hit += label in REQUIRED and state == "hit"
+
+    line_pct = 100.0 * line_hit / max(line_all, 1)
+    branch_pct = 100.0 * branch_hit / max(branch_all, 1)
+    ok = ok and line_pct >= GOAL and branch_pct >= GOAL and required_hit == len(REQUIRED)
+    print(f"\nlines {line_pct:.1f}%, branches {branch_pct:.1f}% (goal {GOAL:.0f}% each), "
+          f"required cover points hit {required_hit} of {len(REQUIRED)}: {'met' if ok else 'not met'}")
+    return 0 if ok else 1
 
 
 if __name__ == "__main__":
-    sys.exit(0 if main(*sys.argv[1:4]) else 1)
+    try:
+        sys.exit(main())
+    except (OSError, ValueError, KeyError) as error:
+        print(f"summary failed: {error}")
+        sys.exit(1)
