@@ -419,6 +419,7 @@
     $display("MEASURE committed %0d", u_ref.committed);
     $display("MEASURE order_checks %0d with a choice %0d", order_checks, order_choices);
     $display("MEASURE recover_event_checks %0d", recover_checks);
+    $display("MEASURE issue_bound_checks %0d worst wait %0d", bound_checks, bound_worst);
     errors += u_ref.errors + u_chk.errors + tb_errors;
     if (errors != 0) $fatal(1, "TEST %s FAIL with %0d errors", test_name, errors);
     $display("TEST %s PASS", test_name);

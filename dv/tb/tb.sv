@@ -362,6 +362,7 @@ module tb;
     u_chk.check_ports(ready_prev, rq_iss_valid, rq_rpt_valid, rq_cmt_valid);
     check_order(uids, rq_iss_kill);
     check_recover_event();
+    check_bound();
     check_events(since_reset);
     check_ready(since_reset);
 `ifndef RQ_GATE_LEVEL
