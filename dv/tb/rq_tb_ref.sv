@@ -331,6 +331,10 @@ module rq_tb_ref;
     for (int p = 0; p < 6; p++) expect_kill[p] = 0;
     returning.delete();
     tag_slack = -1;
+
+    // Before the first commit the committed map is still the reset map, so
+    // the flush rebuilds the free list as reset left it and tags start at 1.
+    if (first_tags) first_next = 1;
   endtask
 
   // writers in the oldest bundle not yet reported, which may sit in RN2
