@@ -1,19 +1,23 @@
 #!/usr/bin/env bash
-# Prove a table row equivalent to the RTL with eqy
+# Prove a table row equivalent to the RTL with eqy, or with sby on the row's miter
 set -euo pipefail
 
 # Usage: dv/mutants/prove.sh <id> [full|split]
 # The gold design is rtl/ and the gate design a copy with the row applied,
-# both read with the build's defines. The top is the module of the row's file.
+# both read with the build's defines. A row whose test is eqy:<build> is
+# proved by eqy on the module of the row's file. A row whose test is
+# sby:<build> is proved by sby on dv/mutants/<id>_miter.sv, which compares
+# the gold module with the copy, renamed <module>_mutant.
 id=$1
 build=${2:-full}
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/table.tsv
-work=$root/build/mutants/$id-eqy-$build
 
-IFS=$'\t' read -r _ file line old new _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+IFS=$'\t' read -r _ file line old new test _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
 [ -n "${file:-}" ] || { echo "no row $id" >&2; exit 2; }
 top=$(basename "$file" .v)
+method=${test%%:*}
+work=$root/build/mutants/$id-$method-$build
 
 rm -rf "$work"
 mkdir -p "$work/gate"
@@ -24,6 +28,41 @@ if [ "$(sed -n "${line}p" "$work/gate/$file" | sed 's/^[[:space:]]*//; s/[[:spac
 fi
 awk -v at="$line" -v new="$new" 'FNR == at { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) new } { print }' \
   "$root/$file" >"$work/gate/$file"
+
+# sby on the row's miter. Registers without reset start at zero in both
+# copies and undefined constants are tied to zero, so that scorr can merge
+# the state the copies share before pdr runs.
+if [ "$method" = sby ]; then
+  sed -i "s/^module $top (/module ${top}_mutant (/" "$work/gate/$file"
+  {
+    echo "[options]"
+    echo "mode prove"
+    echo
+    echo "[engines]"
+    echo "abc scorr; pdr"
+    echo
+    echo "[script]"
+    printf 'read_slang -I%s/rtl -I%s/rtl/%s' "$root" "$root" "$build"
+    ls "$root"/rtl/rq_*.v | grep -v '/rq_top\.v$' | tr '\n' ' ' | sed 's/^/ /'
+    echo " $work/gate/$file $root/dv/mutants/${id}_miter.sv --top rq_${id}_miter"
+    echo "prep -top rq_${id}_miter"
+    echo "flatten"
+    echo "memory_map"
+    echo "opt -fast"
+    echo "techmap"
+    echo "opt -fast"
+    echo "setundef -zero -init"
+  } >"$work/$id.sby"
+  cd "$work"
+  if timeout "${PROVE_TIMEOUT:-3600}" sby -f "$id.sby" >"$work/sby.log" 2>&1 &&
+    grep -q 'DONE (PASS' "$work/sby.log"; then
+    echo "$id equivalent ($build build, log $work/sby.log)"
+  else
+    echo "$id not proved equivalent ($build build, log $work/sby.log)"
+    exit 1
+  fi
+  exit 0
+fi
 
 sources() {
   local dir=$1

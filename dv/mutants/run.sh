@@ -3,8 +3,9 @@
 set -euo pipefail
 
 # Usage: dv/mutants/run.sh all | ci | <id>..
-# A row's test is build:test:seed[:program], unit:<bench>, eqy:<build> for a
-# row proved equivalent by prove.sh, or waived (reason in results.tsv).
+# A row's test is build:test:seed[:program], unit:<bench>, eqy:<build> or
+# sby:<build> for a row proved equivalent by prove.sh, or waived (reason in
+# results.tsv).
 # A row is killed when its test fails at run time ($error, an assertion or
 # the watchdog) and the same test passes on the unmutated RTL. A build error,
 # a time-out or a run that ends without a verdict is no kill and is reported
@@ -77,8 +78,8 @@ run_row() {
 
   # rows proved equivalent are proved again, and waived rows are not run
   case $test in
-    eqy:*)
-      if "$root/dv/mutants/prove.sh" "$id" "${test#eqy:}" >"$dir/prove.log" 2>&1; then
+    eqy:* | sby:*)
+      if "$root/dv/mutants/prove.sh" "$id" "${test#*:}" >"$dir/prove.log" 2>&1; then
         echo "equivalent" >"$dir/verdict"
       else
         echo "no kill (not proved equivalent)" >"$dir/verdict"
@@ -150,7 +151,7 @@ if [ -z "$ids" ]; then
 fi
 
 # Each distinct test also runs once on the unmutated RTL, in the same pool.
-tests=$(for id in $ids; do awk -F'\t' -v id="$id" '$1 == id && $6 !~ /^(eqy:|waived$)/ { print $6 }' "$table"; done | sort -u)
+tests=$(for id in $ids; do awk -F'\t' -v id="$id" '$1 == id && $6 !~ /^(eqy:|sby:|waived$)/ { print $6 }' "$table"; done | sort -u)
 {
   for test in $tests; do echo "run-base $test"; done
   for id in $ids; do echo "run-row $id"; done
