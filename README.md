@@ -8,10 +8,10 @@ each port. Dependents of single-cycle ops issue back to back, and dependents
 of loads wake speculatively three cycles after the load and are replayed
 selectively when the load misses.
 
-The RTL is Verilog-2005 and ships in two builds from one source. The full
-build compares 7-bit tags in every queue entry. The split build divides the
-queue into regions that compare 5, 6 and 7 bits and steers each op by the
-widest tag it still waits for.
+This is release 1.0. The RTL is Verilog-2005 and ships in two builds from
+one source. The full build compares 7-bit tags in every queue entry. The
+split build divides the queue into regions that compare 5, 6 and 7 bits and
+steers each op by the widest tag it still waits for.
 
 ```
  dispatch, 4 slots
@@ -74,11 +74,12 @@ in [doc/design_review.rst](doc/design_review.rst).
 | `make unit` | unit testbenches of `rq_fl` and of `rq_iq` with `rq_sel` |
 | `make lint`, `make elab` | Verilator and slang lint, and the synthesis tool's structural checks |
 | `make formal` | the proofs listed in [formal/README.rst](formal/README.rst) |
-| `make mutants-ci` | the planted test bugs of [dv/mutants/table.tsv](dv/mutants/table.tsv) that CI runs |
+| `make coverage` | line and branch coverage of the RTL under Verilator, and the test plan's cover points |
+| `make mutants-ci`, `make mutants` | the planted test bugs of [dv/mutants/table.tsv](dv/mutants/table.tsv), the CI rows or all of them |
 | `make synth BUILD=full`, `make synth BUILD=split` | full-size synthesis at 400 MHz, ASAP7 slow corner |
-| `make pnr BUILD=full` | layout block by block, outside CI (see [syn/README.rst](syn/README.rst)) |
-| `make equiv BUILD=full` | equivalence check of every routed block against its RTL, outside CI |
-| `make gls` | the chain and reset_mid tests on the synthesized full-build netlist, started from X |
+| `make pnr BUILD=full`, `make pnr BUILD=split` | layout block by block, outside CI (see [syn/README.rst](syn/README.rst)) |
+| `make equiv BUILD=full`, `make equiv BUILD=split` | equivalence check of every routed block against its RTL, outside CI |
+| `make gls BUILD=full`, `make gls BUILD=split` | the chain and reset_mid tests on the build's synthesized netlist, started from X |
 
 The tools and their versions are listed in [tools/README.rst](tools/README.rst).
 
@@ -86,11 +87,11 @@ The test command is `bash .ci/run`. It installs what it needs (the RISC-V
 cross compiler and the device-tree compiler from Debian, and the ISA
 simulator from the PyPI package `spike`, unpacked under `build/`), then runs
 `make lint`, `make progs-check`, `make test`, `make unit`, `make elab`,
-`make formal` and `make mutants-ci`, and ends with one `N passed, N failed`
-line. The program tests are RV64IM programs of our own in
-`dv/tests/cases`, built with `gcc-riscv64-unknown-elf` and run in Spike with
-`--log-commits`. The testbench compares every committed destination value
-with that log.
+`make formal`, `make mutants-ci` and `make coverage`, and ends with one
+`N passed, N failed` line. The program tests are RV64IM programs of our own
+in `dv/tests/cases`, built with `gcc-riscv64-unknown-elf` and run in Spike
+with `--log-commits`. The testbench compares every committed destination
+value with that log.
 
 ## Measured results
 
@@ -103,84 +104,95 @@ slow corner against a 2,500 ps clock.
 | dependent 1-cycle chain, issues per cycle | 1, no bubble | 1.000, 0 bubbles | 1.000, 0 bubbles | `make test TEST=chain SEED=3` |
 | load-hit dependent, cycles after the load | exactly 3 | 3 in 50 of 50 pairs | 3 in 50 of 50 pairs | `make test TEST=loadhit` |
 | independent mix, ops renamed and issued per cycle over 20,000 cycles | at least 3.8 | 4.000 and 4.000 | 4.000 and 4.000 | `make test TEST=mix` |
-| program cycles, split against full | within 3% | | -0.12% to +0.93% | `make compare` |
-| cells, flops | | 179,145, 21,202 | 175,063, 21,109 | `make synth` |
-| worst setup slack | 0 or more | +58.7 ps | -26.4 ps | `make synth` |
-| wakeup-select loop, arrival and slack | within 2,500 ps | 1,911 ps, +524.8 ps | 1,998 ps, +438.8 ps | `make synth` |
+| program cycles, split against full | within 3% | | -0.18% to +0.89% | `make compare` |
+| cells, flops | | 178,676, 21,203 | 173,850, 21,109 | `make synth` |
+| worst setup slack | 0 or more | +13.8 ps | +17.4 ps | `make synth` |
+| wakeup-select loop, arrival and slack | within 2,500 ps | 1,992.0 ps, +422.3 ps | 2,121.6 ps, +313.3 ps | `make synth` |
+| RTL lines and branches covered, both builds merged | 90% each | 100% of 779 line points, 100% of 245 branch points | | `make coverage` |
 
 `make compare` printed these cycle counts and split-build stall cycles per
 region.
 
 | Program | Full | Split | Difference | R5 stalls | R6 stalls | R7 stalls |
 | --- | --- | --- | --- | --- | --- | --- |
-| qsort | 9,535 | 9,524 | -0.12% | 4 | 24 | 249 |
-| list | 10,477 | 10,535 | +0.55% | 7 | 82 | 991 |
-| matmul | 7,123 | 7,131 | +0.11% | 0 | 7 | 290 |
-| crc32 | 9,585 | 9,617 | +0.33% | 15 | 75 | 1,027 |
-| muldiv | 16,400 | 16,552 | +0.93% | 24 | 200 | 6,195 |
+| qsort | 9,314 | 9,297 | -0.18% | 1 | 34 | 230 |
+| list | 10,416 | 10,442 | +0.25% | 18 | 75 | 1,133 |
+| matmul | 6,925 | 6,926 | +0.01% | 0 | 13 | 196 |
+| crc32 | 9,855 | 9,881 | +0.26% | 28 | 103 | 1,077 |
+| muldiv | 15,883 | 16,025 | +0.89% | 26 | 203 | 6,515 |
 
 The queue's tag comparators hold 7,168 bits in the full build (64 entries, two
 sources, eight buses, 7 bits) and 6,400 bits in the split build (16 x 5,
 16 x 6 and 32 x 7 per source and bus). These counts follow from the region
 sizes in `rtl/rq_defs.vh`. No make target counts them in the netlist.
 
+`make formal` proves, with no bound, free-list conservation with 16
+registers, and at 8 entries in both builds that every port takes its oldest
+ready op and that a ready op is on its port within one cycle per older op on
+that port (8 cycles at 8 entries). [formal/README.rst](formal/README.rst)
+lists the proofs, their assumptions and run times. Of the 30 rows of the
+mutant table, 24 are killed by a test and run in CI, 4 are proved equivalent
+and 2 are waived with reasons (`make mutants`, results in
+[dv/mutants/results.tsv](dv/mutants/results.tsv)).
+
 The layout runs block by block from one configuration and one set of
 constraints, because the whole block is far past 40,000 cells. `rq_iq` and
-`rq_sel` are laid out together at the full 64 entries, so the wakeup-select
-loop is timed in one run. Paths between blocks are timed only in the
-full-size synthesis above. Every block of the full build below was routed
-with no unrouted net and no router DRC violation, by `make pnr BUILD=full`.
+`rq_sel` are laid out together at the full 64 entries, in the `rq_iqsel`
+wrapper, so the wakeup-select loop is timed in one run. Paths between blocks
+are timed only in the full-size synthesis above. Every block of both builds
+was routed with no unrouted net, no router DRC violation and no negative
+setup or hold slack at either corner (`make pnr BUILD=full`,
+`make pnr BUILD=split`). Only `rq_iqsel` and `rq_stq` take the build, and
+the other four blocks gave the same routed netlist in both builds.
 
 | Block | Cells after layout | Setup slack WC / BC | Hold slack WC / BC |
 | --- | --- | --- | --- |
-| `rq_iq` + `rq_sel` | 160,634 | +230.4 / +972.5 ps | +57.8 / +20.4 ps |
-| `rq_ren` | 45,772 | +226.0 / +761.7 ps | +96.2 / +19.4 ps |
+| `rq_iq` + `rq_sel`, full build | 164,422 | +178.4 / +1,019.9 ps | +71.0 / +20.5 ps |
+| `rq_iq` + `rq_sel`, split build | 161,583 | +191.5 / +989.1 ps | +65.6 / +20.7 ps |
+| `rq_ren` | 41,452 | +346.0 / +802.4 ps | +78.4 / +18.2 ps |
 | `rq_fl` | 27,881 | +904.3 / +1,411.6 ps | +99.0 / +19.9 ps |
 | `rq_bsy` | 12,603 | +431.7 / +850.4 ps | +98.2 / +20.3 ps |
-| `rq_stq` | 10,096 | +220.3 / +757.4 ps | +94.5 / +22.9 ps |
-| `rq_rpl` | 860 | +734.1 / +1,004.6 ps | +71.9 / +19.8 ps |
-
-`make pnr BUILD=split` routed the split build the same way, with no unrouted
-net, no router DRC violation and no negative slack. Only two blocks differ
-from the full build.
-
-| Block, split build | Cells after layout | Setup slack WC / BC | Hold slack WC / BC |
-| --- | --- | --- | --- |
-| `rq_iq` + `rq_sel` | 159,821 | +256.9 / +953.7 ps | +68.0 / +16.3 ps |
-| `rq_stq` | 9,208 | +191.1 / +742.7 ps | +83.2 / +23.7 ps |
-
-`make gls` ran the chain and reset_mid tests on the synthesized full-build
-netlist (179,145 cells) from an all-X start. Both passed, and no control
-output was X or Z in any cycle after reset.
+| `rq_stq`, full build | 11,605 | +243.9 / +770.5 ps | +101.8 / +25.2 ps |
+| `rq_stq`, split build | 10,058 | +199.5 / +742.4 ps | +90.4 / +23.3 ps |
+| `rq_rpl` | 962 | +845.1 / +1,056.5 ps | +72.9 / +19.5 ps |
 
 Each port has a maximum input and output delay of 600 ps and a minimum of
-30 ps. `make equiv BUILD=full` proved every routed block's netlist equal to
-its RTL. Only the router's own DRC was checked on the layouts.
-
+30 ps. `make equiv BUILD=full` and `make equiv BUILD=split` proved every
+routed block's netlist equal to its RTL. `make gls BUILD=full` and
+`make gls BUILD=split` ran the chain and reset_mid tests on each build's
+synthesized netlist from an all-X start. All four runs passed, and no control
+output was X or Z in any cycle after reset.
 
 ## Known issues
 
-- The split build misses 400 MHz in full-size synthesis by 26.4 ps
-  (`make synth BUILD=split`). The path runs from the branch-resolve input
-  through the mispredict kill of every queue entry into the issue-valid
-  registers. Two RTL reworks were tried and neither closed it without
-  breaking the full build, so the committed RTL keeps its -26.4 ps. The full
-  build meets the clock.
-- The free-list conservation proof is bounded at 7 cycles (`make formal`).
-  Its unbounded form was undecided after 9 minutes, and it is not claimed.
-- The proof that a ready op is on its port within 8 cycles (8-entry queue)
-  was undecided after 11 minutes and is not in `make formal`. The same
-  property runs as an assertion in the unit testbenches.
-- Line and branch coverage is not measured. `make coverage` builds the
-  testbenches with Verilator, but the top-level build did not finish in
-  16 minutes, and the free-list unit bench stops under Verilator in cycle 3
-  on a pool mismatch that the simulator does not show. The cause was not
-  found. The test plan's cover points (`dv/cov/cover_points.sv`) are written
-  but have not been seen to hit.
-- Mutant m26 (the reset value of a rename-stage checkpoint field) survives
-  every test. It is probably equivalent at the block's ports, because the
-  field is read only with a valid slot, but the equivalence proof timed out.
-  Two other rows are waived with reasons in the table.
-- Not run yet: a gate-level run and the equivalence check of the split
-  build's netlists, the proofs at 8 entries in the split build, and a DRC or
-  LVS deck beyond the router's own checks.
+Release 1.0 has every feature of the specification, and no test, proof or
+check shows a data corruption or a hang. What is still open is listed here.
+
+- The setup slack of full-size synthesis is small in both builds (+13.8 ps
+  full, +17.4 ps split, `make synth`), and the synthesis result moves by
+  about 100 ps with unrelated changes to the source text. Several path groups
+  sit within about 50 ps of the clock: DS entry pick to the queue writes, the
+  flush and dispatch inputs, and the resolve inputs to the free list. The
+  layout of every block has more margin, but paths between blocks are timed
+  only in the full-size synthesis.
+- The issue-bound proof assumes that from the cycle an op is ready until it
+  is taken, its port stays ready and no mispredict, cancel or flush occurs
+  anywhere in the block. It is proved at 8 entries. The 64-entry figure in
+  `doc/interface.rst` follows from the same rule and is checked in every
+  top-level test, but not proved at 64 entries.
+- The proof that mutant m26 is equivalent takes about 27 minutes, so it runs
+  in `make mutants` and not in CI. It compares `rq_ren` and `rq_stq` with
+  their mutant, and the last step to the issue ports is by reading.
+- Verilator places line points on procedural blocks only and merges the
+  points of every instance of a line, so the coverage figures do not measure
+  plain continuous assignments, much of `rq_iq`, `rq_sel` and `rq_sel_age`
+  among them, and count a line hit in one queue entry for all 64.
+- An invalid queue entry can keep the slot bit of a load killed by a
+  mispredict in its shadow vector until the entry is written again. The
+  vector is read only through a grant or a write, both of which need a valid
+  entry, so no test has shown an effect, but no assertion checks that
+  invalid entries are clean.
+- Only the router's own DRC was run on the layouts. No DRC or LVS deck for
+  ASAP7 beyond the flow's is available here.
+- The routed netlists are not simulated. They are proved equal to the RTL,
+  and the gate-level runs use the synthesized netlists, with two tests each.
