@@ -102,15 +102,15 @@ top-level run.
      - Buses 4 to 7 compared a cycle early into registered match bits. Port
        ready, cancel and kill act at the issue-register load. Payload read in
        IS.
-     - ``make synth BUILD=full`` (loop +524.8 ps) and ``make synth
-       BUILD=split`` (loop +438.8 ps)
+     - ``make synth BUILD=full`` (loop +422.3 ps) and ``make synth
+       BUILD=split`` (loop +313.3 ps)
    * - DR-12
      - A unit-by-unit layout splits the loop across ``rq_iq`` and ``rq_sel``
        and no run times it.
      - medium
      - ``rq_iq`` and ``rq_sel`` are always laid out together.
      - ``make pnr BUILD=full`` lays the pair out together at 64 entries
-       (+230.4 ps setup slack at the slow corner)
+       (+178.4 ps setup slack at the slow corner)
    * - DR-13
      - The reset map gave ``x0`` tag 96, which was also free.
      - low
