@@ -27,7 +27,8 @@ module rq_tb_fe (
   int src_hi = 0;
   bit stop = 0;
   int prog_limit = -1;
-  bit keep_on_mispredict = 0;
+  bit keep_on_mispredict = 1;
+  int kept_bundles;
 
   // program and its architectural values
   prog_op_t prog[$];
@@ -285,7 +286,8 @@ module rq_tb_fe (
     ckpt_live[t] = 0;
     held = {};
     // A bundle that transferred in the mispredict cycle stays on the pins, so the block sees it.
-    if (!(keep_on_mispredict && last_transfer == cycle)) drive();
+    if (keep_on_mispredict && last_transfer == cycle) kept_bundles++;
+    else drive();
   endtask
 
   task automatic restart(int from_prog);

@@ -409,7 +409,7 @@
     $display("MEASURE stall_region_r6 %0d", stall_region[1]);
     $display("MEASURE stall_region_r7 %0d", stall_region[2]);
     $display("MEASURE tag_checks %0d", u_chk.tag_checks);
-    $display("MEASURE mispredicts %0d", mispredicts);
+    $display("MEASURE mispredicts %0d with a bundle transferring %0d", mispredicts, u_fe.kept_bundles);
     $display("MEASURE cancels %0d", cancels);
     $display("MEASURE live_ckpt_max %0d", live_ckpt_max);
     $display("MEASURE spec_issues %0d confirmed %0d replayed %0d killed %0d", u_ref.spec_issues,
