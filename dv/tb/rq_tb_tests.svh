@@ -403,6 +403,7 @@
       "reset_noise": test_reset_noise();
       "stray_cancel": test_stray_cancel();
       "stray_resolve": test_stray_resolve();
+      "shadow_kill": test_shadow_kill();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     $display("MEASURE stall_region_r5 %0d", stall_region[0]);

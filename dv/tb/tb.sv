@@ -571,5 +571,6 @@ module tb;
   `include "rq_tb_order.svh"
   `include "rq_tb_stray.svh"
   `include "rq_tb_events.svh"
+  `include "rq_tb_shadow.svh"
 
 endmodule
