@@ -180,8 +180,8 @@ check shows a data corruption or a hang. What is still open is listed here.
   anywhere in the block. It is proved at 8 entries. The 64-entry figure in
   `doc/interface.rst` follows from the same rule and is checked in every
   top-level test, but not proved at 64 entries.
-- The proof that mutant m26 is equivalent takes about 27 minutes, so it runs
-  in `make mutants` and not in CI. It compares `rq_ren` and `rq_stq` with
+- The proof that mutant m26 is equivalent takes 18 to 27 minutes in each
+  build, so it runs in `make mutants` and not in CI. It compares `rq_ren` and `rq_stq` with
   their mutant, and the last step to the issue ports is by reading.
 - Verilator places line points on procedural blocks only and merges the
   points of every instance of a line, so the coverage figures do not measure
