@@ -1,7 +1,7 @@
 // Counts of the corner cases the requirements name, and the tests that need them
 
   // broadcast cycle of a producer against its consumer's dispatch, RN2 and DS cycles, for
-  // the internal buses and the divider bus
+  // the internal buses and the divider and refill buses
   int corner_bcast[2][3];
 
   // An internal broadcast falls in the effective cycle, an external one the cycle before.
@@ -13,11 +13,11 @@
   task automatic corner_bcast_report();
     string names[3] = '{"dispatch cycle", "busy read in RN2", "first DS cycle"};
     for (int external = 0; external < 2; external++) begin
-      $display("MEASURE bcast_same_cycle %s dispatch %0d rn2 %0d ds %0d", external ? "divider" : "internal",
+      $display("MEASURE bcast_same_cycle %s dispatch %0d rn2 %0d ds %0d", external ? "external" : "internal",
                corner_bcast[external][0], corner_bcast[external][1], corner_bcast[external][2]);
       for (int stage = 0; stage < 3; stage++)
         if (corner_bcast[external][stage] == 0)
-          fail($sformatf("no %s broadcast fell in its consumer's %s", external ? "divider" : "internal", names[stage]));
+          fail($sformatf("no %s broadcast fell in its consumer's %s", external ? "external" : "internal", names[stage]));
     end
   endtask
 

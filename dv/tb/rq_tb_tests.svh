@@ -214,11 +214,15 @@
     int checked;
     quiet_models();
     u_fe.mode = "script";
+
+    // A missing load refills in the cycle after its cancel, so its broadcast cycle is fixed.
+    u_load.refill_min = 1;
+    u_load.refill_max = 1;
     for (int gap = 0; gap <= 6; gap++) begin
-      for (int c = 0; c < 4; c++) begin
+      for (int c = 0; c < 5; c++) begin
         bit [2:0] cls;
-        cls = c == 0 ? CLS_ALU : c == 1 ? CLS_MUL : c == 2 ? CLS_LOAD : CLS_DIV;
-        add_op(cls, 5'd20, 5'd1, 5'd0, 14, 2);
+        cls = c == 0 ? CLS_ALU : c == 1 ? CLS_MUL : c == 2 || c == 4 ? CLS_LOAD : CLS_DIV;
+        add_op(cls, 5'd20, 5'd1, 5'd0, 14, 2, c == 4);
         add_op(CLS_ALU, 5'd21, 5'd20, 5'd0, gap);
       end
     end
@@ -240,11 +244,13 @@
     checked = 0;
     for (int i = 0; i + 1 < u_fe.prog.size(); i++) begin
       int producer_issue, effective;
+      bit external;
       if (!(u_fe.prog[i].rd == 20 && u_fe.prog[i + 1].rs1 == 20)) continue;
       producer_issue = prog_issue(i);
       effective = u_fe.prog[i].cls == CLS_ALU ? producer_issue : producer_issue + 2;
-      if (u_fe.prog[i].cls == CLS_DIV) effective = ops[uid_of(i)].effective;
-      corner_bcast_note(effective, prog_disp(i + 1), u_fe.prog[i].cls == CLS_DIV);
+      external = u_fe.prog[i].cls == CLS_DIV || u_fe.prog[i].miss;
+      if (external) effective = ops[uid_of(i)].effective;
+      corner_bcast_note(effective, prog_disp(i + 1), external);
       expected = prog_disp(i + 1) + 4;
       if (effective + 1 > expected) expected = effective + 1;
       if (prog_issue(i + 1) != expected)
