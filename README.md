@@ -194,5 +194,9 @@ check shows a data corruption or a hang. What is still open is listed here.
   invalid entries are clean.
 - Only the router's own DRC was run on the layouts. No DRC or LVS deck for
   ASAP7 beyond the flow's is available here.
+- The testbench checks the tag-stall and region-stall events only as
+  counts, not cycle by cycle. Its issue-bound check counts every older ALU op
+  as sharing the port of an ALU op, because the port binding is not
+  specified, so it is looser than the specification there.
 - The routed netlists are not simulated. They are proved equal to the RTL,
   and the gate-level runs use the synthesized netlists, with two tests each.
