@@ -167,9 +167,10 @@ Store queue ports
    * - ``rq_st_a_idx``
      - st
      - entry read in A
-   * - ``rq_sq_a_rob_id``, ``rq_sq_a_lb``
+   * - ``rq_sq_a_rob_id``, ``rq_sq_a_lb``, ``rq_sq_a_wrap``
      - sq
-     - that entry's reorder-buffer id and load boundary, combinational
+     - that entry's reorder-buffer id, load boundary and the wrap bit of its
+       pointer, combinational
    * - ``rq_st_a_wr_*``
      - st
      - write of the entry's doubleword address, byte mask and data in byte

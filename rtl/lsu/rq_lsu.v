@@ -224,6 +224,7 @@ module rq_lsu (
   wire rq_sq_alloc_ok;
   wire [ROB_ID_W-1:0] rq_sq_a_rob_id;
   wire [LQ_PTR_W-1:0] rq_sq_a_lb;
+  wire rq_sq_a_wrap;
   wire rq_sq_head_valid;
   wire [DW_ADDR_W-1:0] rq_sq_head_addr;
   wire [BYTES-1:0] rq_sq_head_bytes;
@@ -385,6 +386,7 @@ module rq_lsu (
       .rq_st_a_idx(rq_st_a_idx),
       .rq_sq_a_rob_id(rq_sq_a_rob_id),
       .rq_sq_a_lb(rq_sq_a_lb),
+      .rq_sq_a_wrap(rq_sq_a_wrap),
       .rq_st_a_wr_valid(rq_st_a_wr_valid),
       .rq_st_a_wr_addr(rq_st_a_wr_addr),
       .rq_st_a_wr_bytes(rq_st_a_wr_bytes),
@@ -523,6 +525,7 @@ module rq_lsu (
       .rq_st_a_idx(rq_st_a_idx),
       .rq_sq_a_rob_id(rq_sq_a_rob_id),
       .rq_sq_a_lb(rq_sq_a_lb),
+      .rq_sq_a_wrap(rq_sq_a_wrap),
       .rq_st_a_wr_valid(rq_st_a_wr_valid),
       .rq_st_a_wr_addr(rq_st_a_wr_addr),
       .rq_st_a_wr_bytes(rq_st_a_wr_bytes),
