@@ -1,5 +1,6 @@
 # Randers-IQ build, test and implementation targets
 
+BLOCK ?= iq
 BUILD ?= full
 SEED ?= 1
 TEST ?=
@@ -9,9 +10,15 @@ JOBS ?= $(shell nproc)
 RUN_TIMEOUT ?= 900
 
 TOP := rq_top
-RTL_LIST = rtl/rq_$(1).f
-TB_FILES = -f $(call RTL_LIST,$(1)) -f dv/checkers.f -f dv/tb.f
-REGRESS_LIST := dv/tests/regress.list
+RTL_LIST = $(if $(filter lsu,$(1)),rtl/lsu/rq_lsu.f,rtl/rq_$(1).f)
+RTL_TOP = $(if $(filter lsu,$(1)),rq_lsu,$(TOP))
+TB_FILES = -f $(call RTL_LIST,$(1)) $(if $(filter lsu,$(1)),-f dv/lsu/checkers.f -f dv/lsu/tb.f,-f dv/checkers.f -f dv/tb.f)
+TB_TOP = $(if $(filter lsu,$(1)),tb_lsu,tb)
+REGRESS_LIST := $(if $(filter lsu,$(BLOCK)),dv/lsu/regress.list,dv/tests/regress.list)
+
+# BLOCK=lsu selects the load-store unit, whose runs and reports are named lsu
+# where Randers-IQ's name their build.
+BLOCK_BUILDS := $(if $(filter lsu,$(BLOCK)),lsu,full split)
 TEST_DIR := build/test
 PROG_DIR := build/progs
 LINT_WAIVERS := dv/lint/waivers.vlt
@@ -51,7 +58,7 @@ PNR_DIR := build/pnr
 include tools/tools.mk
 -include dv/tests/progs.mk
 
-.PHONY: all test unit gls compare lint elab synth pnr equiv mutants mutants-ci progs formal clean FORCE
+.PHONY: all test unit gls compare lint elab synth pnr equiv mutants mutants-ci progs formal model clean FORCE
 .DELETE_ON_ERROR:
 
 all: lint test unit elab
@@ -61,7 +68,7 @@ all: lint test unit elab
 ifeq ($(TEST),)
 RUNS := $(shell awk '!/^[[:space:]]*(\#|$$)/ { n = $$1 "." $$2 "." $$3; if (NF > 3) n = n "." $$4; print n }' $(REGRESS_LIST) 2>/dev/null)
 else
-RUNS := $(BUILD).$(TEST).$(SEED)$(if $(PROG),.$(PROG))
+RUNS := $(if $(filter lsu,$(BLOCK)),lsu,$(BUILD)).$(TEST).$(SEED)$(if $(PROG),.$(PROG))
 endif
 RUN_PROGS := $(sort $(foreach run,$(RUNS),$(word 4,$(subst ., ,$(run)))))
 
@@ -100,7 +107,7 @@ $(TEST_DIR)/unit.%.result: FORCE
 $(TEST_DIR)/%.result: FORCE
 	$(eval fields := $(subst ., ,$*))
 	$(eval prog := $(word 4,$(fields)))
-	$(call run_sim,$*,$(word 2,$(fields)),$(call TB_FILES,$(word 1,$(fields))),tb,$(word 3,$(fields)),$(TOP),+TEST=$(word 2,$(fields)) $(if $(prog),+PROG=$(prog) +TRACE=$(PROG_DIR)/$(prog).trace),$(if $(prog),$(PROG_DIR)/$(prog).trace))
+	$(call run_sim,$*,$(word 2,$(fields)),$(call TB_FILES,$(word 1,$(fields))),$(call TB_TOP,$(word 1,$(fields))),$(word 3,$(fields)),$(call RTL_TOP,$(word 1,$(fields))),+TEST=$(word 2,$(fields)) $(if $(prog),+PROG=$(prog) +TRACE=$(PROG_DIR)/$(prog).trace),$(if $(prog),$(PROG_DIR)/$(prog).trace))
 
 test:
 ifneq ($(RUN_PROGS),)
@@ -155,21 +162,22 @@ endif
 # lint and elaboration of both builds
 LINT_SLANG_WAIVERS = $(shell sed -n 's|^// slang \(-Wno-[a-z-]*\).*|\1|p' $(LINT_WAIVERS))
 
-# The four lint runs go in parallel, because Verilator alone takes over a
-# minute on each build.
+# The lint runs go in parallel, because Verilator alone takes over a minute on
+# each Randers-IQ build.
 LINT_DIR := build/lint
 
 lint:
 	@mkdir -p $(LINT_DIR)
-	@for build in full split; do \
-		verilator --lint-only -Wall -f rtl/rq_$$build.f --top-module $(TOP) $(LINT_WAIVERS) \
+	@for build in $(BLOCK_BUILDS); do \
+		case $$build in lsu) list=rtl/lsu/rq_lsu.f; top=rq_lsu ;; *) list=rtl/rq_$$build.f; top=$(TOP) ;; esac; \
+		verilator --lint-only -Wall -f $$list --top-module $$top $(LINT_WAIVERS) \
 			> $(LINT_DIR)/$$build.verilator.log 2>&1 && echo pass >> $(LINT_DIR)/$$build.verilator.log & \
-		slang -q -f rtl/rq_$$build.f --top $(TOP) -Werror $(LINT_SLANG_WAIVERS) \
+		slang -q -f $$list --top $$top -Werror $(LINT_SLANG_WAIVERS) \
 			> $(LINT_DIR)/$$build.slang.log 2>&1 && echo pass >> $(LINT_DIR)/$$build.slang.log & \
 	done; \
 	wait; \
 	status=0; \
-	for log in $(foreach build,full split,$(foreach tool,verilator slang,$(LINT_DIR)/$(build).$(tool).log)); do \
+	for log in $(foreach build,$(BLOCK_BUILDS),$(foreach tool,verilator slang,$(LINT_DIR)/$(build).$(tool).log)); do \
 		echo "== $$log"; grep -v '^- V' $$log | grep -v '^pass$$' || true; \
 		tail -n 1 $$log | grep -qx pass || status=1; \
 	done; \
@@ -177,9 +185,10 @@ lint:
 
 elab:
 	@status=0; \
-	for build in full split; do \
+	for build in $(BLOCK_BUILDS); do \
 		echo "elab $$build"; \
-		$(call elab_cmd,rtl/rq_$$build.f,$(TOP)) || status=1; \
+		case $$build in lsu) list=rtl/lsu/rq_lsu.f; top=rq_lsu ;; *) list=rtl/rq_$$build.f; top=$(TOP) ;; esac; \
+		$(call elab_cmd,$$list,$$top) || status=1; \
 	done; \
 	if [ $$status -eq 0 ]; then echo "elab passed"; else echo "elab failed"; exit 1; fi
 
@@ -330,6 +339,12 @@ formal:
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# Murphi models of the load-store unit's protocol, outside CI. The model
+# checker is a Debian package.
+model:
+	@command -v rumur >/dev/null 2>&1 || { apt-get update -qq && DEBIAN_FRONTEND=noninteractive apt-get install -y -qq rumur >/dev/null; }
+	@model/run.sh
 
 clean:
 	rm -rf build
