@@ -1,5 +1,5 @@
 # Synthesis of one top from a file list, with cell and timing reports
-lassign $argv top file_list sdc out_dir threads libs dont_use keep loop_from loop_through params stages
+lassign $argv top file_list sdc out_dir threads libs dont_use keep loop_from loop_through params stages paths
 
 # libraries
 foreach lib $libs {
@@ -60,6 +60,12 @@ if {$have_loop} {
     -to [get_cells $loop_from] > $out_dir/loop_path.rpt
 }
 
+# Named paths, each as name, start cells, through cells and end cells
+foreach {name from through to} $paths {
+  report_checks -from [get_cells $from] -through [get_cells $through] \
+    -to [get_cells $to] > $out_dir/path_$name.rpt
+}
+
 # summary
 proc path_figures {report} {
   set slack ""
@@ -105,10 +111,23 @@ if {$have_loop} {
     lappend summary "wakeup-select loop: arrival $arrival ps, slack $slack ps, $start -> $end"
   }
 }
+set missing_path 0
+foreach {name from through to} $paths {
+  lassign [path_figures $out_dir/path_$name.rpt] start end arrival slack
+  if {$arrival eq ""} {
+    lappend summary "path $name: no path found"
+    set missing_path 1
+  } else {
+    lappend summary "path $name: arrival $arrival ps, slack $slack ps, $start -> $end"
+  }
+}
 set file [open $out_dir/summary.txt w]
 puts $file [join $summary "\n"]
 close $file
 puts [join $summary "\n"]
 if {$have_loop && $arrival eq ""} {
+  exit 1
+}
+if {$missing_path} {
   exit 1
 }

@@ -23,10 +23,10 @@ SYN_THREADS ?= $(shell nproc)
 # $(call elab_cmd,<file list>,<top>)
 elab_cmd = $(SYN) lint --top $(2) --rules chip --no-latches --threads $(SYN_THREADS) -f $(1)
 
-# $(call synth_cmd,<file list>,<top>,<sdc>,<output folder>,<kept modules>,<loop from>,<loop through>,<parameters>,<stages folder>)
+# $(call synth_cmd,<file list>,<top>,<sdc>,<output folder>,<kept modules>,<loop from>,<loop through>,<parameters>,<stages folder>,<named paths>)
 # Liberty files and barred cells come from SYNTH_LIBS and SYNTH_DONT_USE.
 synth_cmd = $(SYN) tools/synth.tcl $(2) $(1) $(3) $(4) $(SYN_THREADS) "$(SYNTH_LIBS)" \
-	"$(SYNTH_DONT_USE)" "$(5)" "$(6)" "$(7)" "$(8)" "$(9)"
+	"$(SYNTH_DONT_USE)" "$(5)" "$(6)" "$(7)" "$(8)" "$(9)" "$(10)"
 
 # router, run under the stock OpenROAD flow
 PNR_EXE := $(shell command -v laypnr)
