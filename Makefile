@@ -42,7 +42,7 @@ UNIT_DUT_iqsel_split := rq_iq rq_sel
 UNIT_PARAMS_iqsel_split := SPLIT=1
 
 # synthesis settings for the ASAP7 slow corner
-SYNTH_DIR = build/synth/$(BUILD)
+SYNTH_DIR = build/synth/$(if $(filter lsu,$(BLOCK)),lsu,$(BUILD))
 SYNTH_SDC := syn/rq_top.sdc
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
@@ -192,10 +192,22 @@ elab:
 	done; \
 	if [ $$status -eq 0 ]; then echo "elab passed"; else echo "elab failed"; exit 1; fi
 
-# full-size synthesis, with rq_iq and rq_sel kept for the loop report
+# Full-size synthesis. Randers-IQ keeps rq_iq and rq_sel for the loop report.
+# The load-store unit keeps its queues and pipes for the reports of its
+# M-stage searches: the load's store-queue search, the store's load-queue
+# search and the load's load-queue search.
+LSU_SEARCH_PATHS := \
+	load_search u_ld/* u_fwd/* u_ld/* \
+	store_search u_st/* u_lq/* u_lq/* \
+	load_order u_ld/* u_lq/* u_lq/*
+
 synth:
 	@mkdir -p $(SYNTH_DIR)
+ifeq ($(BLOCK),lsu)
+	$(call synth_cmd,$(call RTL_LIST,lsu),rq_lsu,$(SYNTH_SDC),$(SYNTH_DIR),rq_lsu_lq rq_lsu_sq rq_lsu_fwd rq_lsu_ld rq_lsu_st,,,,,$(LSU_SEARCH_PATHS))
+else
 	$(call synth_cmd,$(call RTL_LIST,$(BUILD)),$(TOP),$(SYNTH_SDC),$(SYNTH_DIR),rq_iq rq_sel,u_iqsel.u_sel/*,u_iqsel.u_iq/*,)
+endif
 
 # Gate-level runs of the build's netlist on the kit's cell models. Every
 # register starts at X, and the register-state invariant is left out because a

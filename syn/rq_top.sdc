@@ -1,4 +1,4 @@
-# Randers-IQ timing constraints, ASAP7 slow corner (times in ps)
+# Timing constraints of Randers-IQ and the load-store unit, ASAP7 slow corner (times in ps)
 set clock_period 2500
 set input_max 600
 set input_min 30
