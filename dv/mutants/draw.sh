@@ -2,10 +2,12 @@
 # Draw one-line RTL faults into dv/mutants/table.tsv
 set -euo pipefail
 
-# Usage: dv/mutants/draw.sh [rows per kind]
+# Usage: dv/mutants/draw.sh [rows per kind] [iq | lsu]
 # Rows already in the table stay as they are. New rows are added for lines
-# the table does not hold yet, until each kind (control, data) has the count.
+# the table does not hold yet, until each kind (control, data) has the count
+# among the rows of the block (Randers-IQ or the load-store unit).
 per_kind=${1:-15}
+block=${2:-iq}
 export LC_ALL=C
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/table.tsv
@@ -20,6 +22,7 @@ random_source() {
 # test that must catch a fault in each unit (build:test:seed or unit:name)
 test_for() {
   case $1 in
+    rtl/lsu/*) echo "lsu:random:1" ;;
     rtl/rq_fl*.v) echo "unit:fl" ;;
     rtl/rq_iq*.v | rtl/rq_sel*.v) echo "unit:iqsel" ;;
     *) echo "full:random:1" ;;
@@ -33,7 +36,13 @@ if [ ! -f "$table" ]; then
   } >"$table"
 fi
 
-files=$(ls rtl/rq_*.v | grep -v '^rtl/rq_top\.v$')
+if [ "$block" = lsu ]; then
+  files=$(ls rtl/lsu/rq_lsu_*.v)
+  in_block='$2 ~ /^rtl\/lsu\//'
+else
+  files=$(ls rtl/rq_*.v | grep -v '^rtl/rq_top\.v$')
+  in_block='$2 !~ /^rtl\/lsu\//'
+fi
 
 # Each logic line gets the kind of what it assigns and one fault from the
 # operator list, picked by line number among those that fit the line.
@@ -181,7 +190,7 @@ fresh=$(printf '%s\n' "$candidates" | awk -F'\t' -v taken="$taken" '
 
 for kind in control data; do
   next_id=$(awk -F'\t' '!/^#/ { sub(/^m/, "", $1); if ($1 + 0 > max) max = $1 + 0 } END { print max + 1 }' "$table" "$removed")
-  have=$(awk -F'\t' -v kind="$kind" '!/^#/ && $8 == kind { n++ } END { print n + 0 }' "$table")
+  have=$(awk -F'\t' -v kind="$kind" "!/^#/ && \$8 == kind && $in_block { n++ } END { print n + 0 }" "$table")
   need=$((per_kind - have))
   [ "$need" -gt 0 ] || continue
   printf '%s\n' "$fresh" | awk -F'\t' -v kind="$kind" '$1 == kind' |
