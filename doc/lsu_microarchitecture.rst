@@ -47,8 +47,9 @@ Units
      - address add, checks, byte lanes, store-queue write, search request,
        completion
    * - ``rq_lsu_drain``
-     - fence queue, store-write output register
-     - in-order drain, fence clearing and completion, successor-read hold
+     - fence queue
+     - in-order drain straight from the store-queue head, so a store can
+       leave every cycle, fence clearing and completion, successor-read hold
    * - ``rq_lsu``
      -
      - wiring
