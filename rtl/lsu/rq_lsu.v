@@ -559,6 +559,7 @@ module rq_lsu (
       .rq_lsu_alloc_fence(rq_lsu_alloc_fence),
       .rq_lsu_alloc_rob_id(rq_lsu_alloc_rob_id),
       .rq_lsu_alloc_mask(rq_lsu_alloc_mask),
+      .rq_lsu_cmt_loads(rq_lsu_cmt_loads),
       .rq_lq_tail(rq_lq_tail),
       .rq_lq_head(rq_lq_head),
       .rq_sq_tail(rq_sq_tail),

@@ -17,6 +17,7 @@ module rq_lsu_drain (
     rq_lsu_alloc_fence,
     rq_lsu_alloc_rob_id,
     rq_lsu_alloc_mask,
+    rq_lsu_cmt_loads,
     rq_lq_tail,
     rq_lq_head,
     rq_sq_tail,
@@ -85,6 +86,7 @@ module rq_lsu_drain (
 
   // queue pointers
   input wire [LQ_PTR_W-1:0] rq_lq_tail;
+  input wire [RQ_LSU_CMT_W-1:0] rq_lsu_cmt_loads;
   input wire [LQ_PTR_W-1:0] rq_lq_head;
   input wire [SQ_PTR_W-1:0] rq_sq_tail;
   input wire [SQ_PTR_W-1:0] rq_sq_drain_ptr;
@@ -138,6 +140,8 @@ module rq_lsu_drain (
   reg [FENCES*SQ_PTR_W-1:0] rq_drn_fq_sq_bound_q;
   reg [FQ_PTR_W-1:0] rq_drn_fq_head_q;
   reg [FQ_PTR_W-1:0] rq_drn_fq_tail_q;
+  reg rq_drn_cmp_valid_q;
+  reg [FQ_IDX_W-1:0] rq_drn_cmp_idx_q;
 
   // outputs
   reg rq_drn_alloc_ok_q;
@@ -228,16 +232,18 @@ module rq_lsu_drain (
 
   // head clear
   // Only the head may clear, so fences leave in program order and a free
-  // entry never opens in the middle of the ring. The completion leaves in the
-  // clearing cycle even when a mispredict or flush kills the fence then,
-  // because the core ignores it, and only the freeing waits for the kill.
+  // entry never opens in the middle of the ring. The head counts the commits
+  // and the drain of this cycle. A cleared fence moves the head on at once,
+  // but it keeps its entry one more cycle, while its completion goes out.
   wire [FQ_IDX_W-1:0] rq_drn_head_idx = rq_drn_fq_head_q[FQ_IDX_W-1:0];
   wire [LQ_PTR_W-1:0] rq_drn_head_lq_bound = rq_drn_fq_lq_bound_q[rq_drn_head_idx*LQ_PTR_W+:LQ_PTR_W];
   wire [SQ_PTR_W-1:0] rq_drn_head_sq_bound = rq_drn_fq_sq_bound_q[rq_drn_head_idx*SQ_PTR_W+:SQ_PTR_W];
   wire [MASK_W-1:0] rq_drn_head_mask = rq_drn_fq_mask_q[rq_drn_head_idx*MASK_W+:MASK_W];
-  wire rq_drn_reads_done = ~rq_drn_fq_pr_q[rq_drn_head_idx] | (rq_lq_head == rq_drn_head_lq_bound);
+  wire [LQ_PTR_W-1:0] rq_drn_lq_head_now = rq_lq_head + {{(LQ_PTR_W - RQ_LSU_CMT_W) {1'b0}}, rq_lsu_cmt_loads};
+  wire [SQ_PTR_W-1:0] rq_drn_drain_now = rq_sq_drain_ptr + {{(SQ_PTR_W - 1) {1'b0}}, rq_drn_accept};
+  wire rq_drn_reads_done = ~rq_drn_fq_pr_q[rq_drn_head_idx] | (rq_drn_lq_head_now == rq_drn_head_lq_bound);
   wire rq_drn_writes_done = ~rq_drn_fq_pw_q[rq_drn_head_idx] |
-      (rq_sq_drain_ptr == rq_drn_head_sq_bound);
+      (rq_drn_drain_now == rq_drn_head_sq_bound);
   wire rq_drn_head_done = rq_drn_fq_valid_q[rq_drn_head_idx] & rq_drn_reads_done &
       rq_drn_writes_done;
   wire rq_drn_clear = rq_drn_head_done & ~rq_lsu_flush & ~(|(rq_drn_head_mask & rq_drn_kill_vec));
@@ -250,6 +256,7 @@ module rq_lsu_drain (
     rq_drn_kill_count = {FQ_PTR_W{1'b0}};
     for (entry = 0; entry < FENCES; entry = entry + 1) begin
       rq_drn_fq_kill[entry] = rq_drn_fq_valid_q[entry] &
+          ~(rq_drn_cmp_valid_q & (rq_drn_cmp_idx_q == entry[FQ_IDX_W-1:0])) &
           (|(rq_drn_fq_mask_q[entry*MASK_W+:MASK_W] & rq_drn_kill_vec));
       rq_drn_kill_count = rq_drn_kill_count + {{(FQ_PTR_W - 1) {1'b0}}, rq_drn_fq_kill[entry]};
     end
@@ -265,7 +272,7 @@ module rq_lsu_drain (
     for (entry = 0; entry < FENCES; entry = entry + 1) begin
       rq_drn_fq_valid_next[entry] = ~rq_lsu_flush & (rq_drn_fq_write[entry] |
           (rq_drn_fq_valid_q[entry] & ~rq_drn_fq_kill[entry] &
-           ~(rq_drn_clear & (rq_drn_head_idx == entry[FQ_IDX_W-1:0]))));
+           ~(rq_drn_cmp_valid_q & (rq_drn_cmp_idx_q == entry[FQ_IDX_W-1:0]))));
       if (rq_drn_fq_write[entry]) begin
         rq_drn_fq_mask_next[entry*MASK_W+:MASK_W] = rq_drn_wr_mask[entry*MASK_W+:MASK_W] &
             ~rq_drn_clear_vec;
@@ -285,13 +292,16 @@ module rq_lsu_drain (
   wire [FQ_PTR_W-1:0] rq_drn_fq_head_next = rq_drn_fq_head_q + {{(FQ_PTR_W - 1) {1'b0}}, rq_drn_clear};
   wire [FQ_PTR_W-1:0] rq_drn_fq_tail_next = rq_lsu_flush ? rq_drn_fq_head_q :
       rq_drn_fq_tail_q + rq_drn_alloc_count - rq_drn_kill_count;
-  wire [FQ_PTR_W-1:0] rq_drn_fq_used_next = rq_drn_fq_tail_next - rq_drn_fq_head_next;
+  wire [FQ_PTR_W-1:0] rq_drn_fq_used_next = rq_drn_fq_tail_next - rq_drn_fq_head_next +
+      {{(FQ_PTR_W - 1) {1'b0}}, rq_drn_clear};
 
   // oldest successor-read fence
   // The walk starts at the registered head. A head that clears this cycle is
   // already invalid in the next state, and no allocation of this cycle can
   // land in its entry while the ring holds anything else.
-  wire [FENCES-1:0] rq_drn_sr_next = rq_drn_fq_valid_next & rq_drn_fq_sr_next;
+  wire [FENCES-1:0] rq_drn_head_hot = {{(FENCES - 1) {1'b0}}, 1'b1} << rq_drn_head_idx;
+  wire [FENCES-1:0] rq_drn_sr_next = rq_drn_fq_valid_next & rq_drn_fq_sr_next &
+      ~({FENCES{rq_drn_clear}} & rq_drn_head_hot);
   reg [FENCES-1:0] rq_drn_sr_upper;
   reg [FENCES-1:0] rq_drn_sr_search;
   reg [FENCES-1:0] rq_drn_sr_pick;
@@ -330,6 +340,8 @@ module rq_lsu_drain (
       rq_drn_fq_sq_bound_q <= {FENCES * SQ_PTR_W{1'b0}};
       rq_drn_fq_head_q     <= {FQ_PTR_W{1'b0}};
       rq_drn_fq_tail_q     <= {FQ_PTR_W{1'b0}};
+      rq_drn_cmp_valid_q   <= 1'b0;
+      rq_drn_cmp_idx_q     <= {FQ_IDX_W{1'b0}};
       rq_drn_alloc_ok_q    <= 1'b0;
       rq_drn_sr_pending_q  <= 1'b0;
       rq_drn_sr_bound_q    <= {LQ_PTR_W{1'b0}};
@@ -350,6 +362,8 @@ module rq_lsu_drain (
       end
       rq_drn_fq_head_q    <= rq_drn_fq_head_next;
       rq_drn_fq_tail_q    <= rq_drn_fq_tail_next;
+      rq_drn_cmp_valid_q  <= rq_drn_clear;
+      rq_drn_cmp_idx_q    <= rq_drn_head_idx;
       rq_drn_alloc_ok_q   <= rq_drn_fq_used_next <= ALLOC_LIMIT;
       rq_drn_sr_pending_q <= |rq_drn_sr_next;
       rq_drn_sr_bound_q   <= rq_drn_sr_bound_next;
@@ -359,8 +373,8 @@ module rq_lsu_drain (
   assign rq_drn_alloc_ok = rq_drn_alloc_ok_q;
   assign rq_drn_sr_pending = rq_drn_sr_pending_q;
   assign rq_drn_sr_bound = rq_drn_sr_bound_q;
-  assign rq_lsu_fn_cmp_valid = rq_drn_head_done;
-  assign rq_lsu_fn_cmp_rob_id = rq_drn_fq_rob_id_q[rq_drn_head_idx*ROB_ID_W+:ROB_ID_W];
+  assign rq_lsu_fn_cmp_valid = rq_drn_cmp_valid_q;
+  assign rq_lsu_fn_cmp_rob_id = rq_drn_fq_rob_id_q[rq_drn_cmp_idx_q*ROB_ID_W+:ROB_ID_W];
   assign rq_lsu_fn_cmp_cause = RQ_LSU_CAUSE_NONE;
 
 endmodule

@@ -36,7 +36,9 @@ module rq_lsu_drain_chk #(
     rq_lsu_fn_cmp_rob_id,
     rq_lsu_fn_cmp_cause,
     rq_drn_fq_head,
-    rq_drn_fq_tail
+    rq_drn_fq_tail,
+    rq_drn_cmp_valid,
+    rq_lsu_cmt_loads
 );
 
   `include "rq_lsu_defs.vh"
@@ -57,6 +59,8 @@ module rq_lsu_drain_chk #(
   input logic rq_lsu_br_mispredict;
   input logic [RQ_LSU_CKPT_W-1:0] rq_lsu_br_tag;
   input logic rq_lsu_flush;
+  input logic rq_drn_cmp_valid;
+  input logic [RQ_LSU_CMT_W-1:0] rq_lsu_cmt_loads;
   input logic [SLOTS-1:0] rq_lsu_alloc_valid;
   input logic [SLOTS*RQ_LSU_KIND_W-1:0] rq_lsu_alloc_kind;
   input logic [SLOTS*RQ_LSU_FENCE_W-1:0] rq_lsu_alloc_fence;
@@ -162,6 +166,8 @@ module rq_lsu_drain_chk #(
   logic [SQ_PTR_W-1:0] next_sq_bound[DEPTH];
   int next_count;
   logic overflow;
+  logic front_ready;
+  logic front_clear;
 
   logic [MASK_W-1:0] clear_vec;
   logic [MASK_W-1:0] kill_vec;
@@ -173,8 +179,8 @@ module rq_lsu_drain_chk #(
     if (rq_lsu_br_valid && rq_lsu_br_mispredict) kill_vec[rq_lsu_br_tag] = 1'b1;
   end
 
-  // A fence whose completion is out leaves the front before this cycle's
-  // kill, flush and allocation apply, even if they would kill it.
+  // A fence that clears leaves the front before this cycle's kill, flush and
+  // allocation apply. Its completion follows in the next cycle.
   always_comb begin
     int kept;
     int older_loads;
@@ -193,7 +199,7 @@ module rq_lsu_drain_chk #(
     next_count = model_count;
     overflow = 1'b0;
 
-    if (rq_lsu_fn_cmp_valid && next_count > 0) begin
+    if (front_clear) begin
       for (int i = 0; i < DEPTH - 1; i++) begin
         next_rob[i] = next_rob[i+1];
         next_mask[i] = next_mask[i+1];
@@ -263,15 +269,27 @@ module rq_lsu_drain_chk #(
   end
 
   // what the unit should show this cycle
-  logic front_ready;
   logic [FQ_PTR_W-1:0] unit_used;
   logic sr_expected;
   logic [LQ_PTR_W-1:0] sr_bound_expected;
+  logic expect_cmp;
+  logic [ROB_ID_W-1:0] expect_rob;
 
   assign front_ready = model_count > 0 &&
-      (!model_pr[0] || rq_lq_head == model_lq_bound[0]) &&
-      (!model_pw[0] || rq_sq_drain_ptr == model_sq_bound[0]);
+      (!model_pr[0] || rq_lq_head + LQ_PTR_W'(rq_lsu_cmt_loads) == model_lq_bound[0]) &&
+      (!model_pw[0] || rq_sq_drain_ptr + SQ_PTR_W'(rq_drn_accept) == model_sq_bound[0]);
+  assign front_clear = front_ready && !rq_lsu_flush && (model_mask[0] & kill_vec) == '0;
   assign unit_used = rq_drn_fq_tail - rq_drn_fq_head;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_cmp <= 1'b0;
+      expect_rob <= '0;
+    end else begin
+      expect_cmp <= front_clear;
+      expect_rob <= model_rob[0];
+    end
+  end
 
   always_comb begin
     sr_expected = 1'b0;
@@ -286,7 +304,7 @@ module rq_lsu_drain_chk #(
 
   // fence queue
   a_fq_count :
-  assert property (@(posedge clk) disable iff (!rst_n) unit_used <= FENCES)
+  assert property (@(posedge clk) disable iff (!rst_n) unit_used + FQ_PTR_W'(rq_drn_cmp_valid) <= FENCES)
   else $error("fence queue holds more than %0d entries", FENCES);
 
   a_fq_count_model :
@@ -299,7 +317,7 @@ module rq_lsu_drain_chk #(
 
   a_alloc_ok_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rq_drn_alloc_ok |-> unit_used <= FENCES - SLOTS)
+      rq_drn_alloc_ok |-> unit_used + FQ_PTR_W'(rq_drn_cmp_valid) <= FENCES - SLOTS)
   else $error("fence queue ready with fewer than four free entries");
 
   a_model_overflow :
@@ -309,12 +327,12 @@ module rq_lsu_drain_chk #(
   // completion
   a_fn_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rq_lsu_fn_cmp_valid |-> model_count > 0 && rq_lsu_fn_cmp_rob_id == model_rob[0])
-  else $error("fence completion is not the oldest pending fence");
+      rq_lsu_fn_cmp_valid |-> rq_lsu_fn_cmp_rob_id == expect_rob)
+  else $error("fence completion is not the fence that cleared");
 
   a_fn_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) rq_lsu_fn_cmp_valid == front_ready)
-  else $error("fence completion not in the first cycle its older loads, stores and fences allow");
+  assert property (@(posedge clk) disable iff (!rst_n) rq_lsu_fn_cmp_valid == expect_cmp)
+  else $error("fence completion not in the cycle after its older loads, stores and fences allow");
 
   a_fn_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -368,5 +386,7 @@ bind rq_lsu rq_lsu_drain_chk #(
     .rq_lsu_fn_cmp_rob_id(rq_lsu_fn_cmp_rob_id),
     .rq_lsu_fn_cmp_cause(rq_lsu_fn_cmp_cause),
     .rq_drn_fq_head(u_drain.rq_drn_fq_head_q),
-    .rq_drn_fq_tail(u_drain.rq_drn_fq_tail_q)
+    .rq_drn_fq_tail(u_drain.rq_drn_fq_tail_q),
+    .rq_drn_cmp_valid(u_drain.rq_drn_cmp_valid_q),
+    .rq_lsu_cmt_loads(rq_lsu_cmt_loads)
 );
