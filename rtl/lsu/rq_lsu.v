@@ -292,9 +292,12 @@ module rq_lsu (
   assign rq_lsu_evt_nack = rq_ld_evt_nack;
   assign rq_lsu_evt_retry = rq_lq_evt_retry;
   assign rq_lsu_evt_fence_hold = rq_lq_evt_fence_hold;
-  assign rq_lsu_evt_stall_lq = (|rq_lsu_alloc_valid) & ~rq_lq_alloc_ok;
-  assign rq_lsu_evt_stall_sq = (|rq_lsu_alloc_valid) & ~rq_sq_alloc_ok;
-  assign rq_lsu_evt_stall_fq = (|rq_lsu_alloc_valid) & ~rq_drn_alloc_ok;
+
+  // Every queue counts as full in cycle 0, when the ready registers are still
+  // low, and the reset itself keeps the stall events low.
+  assign rq_lsu_evt_stall_lq = rst_n & rq_lsu_alloc_valid[0] & ~rq_lq_alloc_ok;
+  assign rq_lsu_evt_stall_sq = rst_n & rq_lsu_alloc_valid[0] & ~rq_sq_alloc_ok;
+  assign rq_lsu_evt_stall_fq = rst_n & rq_lsu_alloc_valid[0] & ~rq_drn_alloc_ok;
 
   rq_lsu_lq #(
       .LQ_ENTRIES(LQ_ENTRIES),
