@@ -1,0 +1,5 @@
+dv/lsu/checkers/rq_lsu_ld_chk.sv
+dv/lsu/checkers/rq_lsu_st_chk.sv
+dv/lsu/checkers/rq_lsu_drain_chk.sv
+dv/lsu/checkers/rq_lsu_sq_chk.sv
+dv/lsu/checkers/rq_lsu_lq_chk.sv
