@@ -25,7 +25,7 @@ LINT_WAIVERS := dv/lint/waivers.vlt
 
 # unit testbenches: name, file list, top, modules started at random
 # A unit testbench passes with "TEST <top> PASS" in its log.
-UNITS := fl fl16 iqsel iqsel_split
+UNITS := fl fl16 iqsel iqsel_split fwd
 UNIT_LIST_fl := dv/unit/fl.f
 UNIT_TOP_fl := tb_fl
 UNIT_DUT_fl := rq_fl
@@ -40,6 +40,9 @@ UNIT_LIST_iqsel_split := dv/unit/iqsel.f
 UNIT_TOP_iqsel_split := tb_iqsel
 UNIT_DUT_iqsel_split := rq_iq rq_sel
 UNIT_PARAMS_iqsel_split := SPLIT=1
+UNIT_LIST_fwd := dv/lsu/unit/fwd.f
+UNIT_TOP_fwd := tb_fwd
+UNIT_DUT_fwd := rq_lsu_fwd
 
 # synthesis settings for the ASAP7 slow corner
 SYNTH_DIR = build/synth/$(if $(filter lsu,$(BLOCK)),lsu,$(BUILD))
