@@ -1,14 +1,14 @@
 Design review
 =============
 
-The plan was reviewed before any RTL was written, by reviewers who had only
-the requirements and the plan and who worked concrete cases through it. A
-second reading of the plan later added two cases (SR rows). Every row below
-was fixed in the plan or the specification before the RTL. The last column
-names the tests and runs that cover the case. Every one of them passes, in
-both builds where the case applies to both. The ``tb_fl`` tests run in the
-``fl`` unit bench of ``make unit``, and the checkers are bound into every
-top-level run.
+The issue engine's plan was reviewed before any RTL was written, by
+reviewers who had only the requirements and the plan and who worked concrete
+cases through it. A second reading of the plan later added two cases (SR
+rows). Every row below was fixed in the plan or the specification before the
+RTL. The last column names the tests and runs that cover the case. Every one
+of them passes, in both builds where the case applies to both. The ``tb_fl``
+tests run in the ``fl`` unit bench of ``make unit``, and the checkers are
+bound into every top-level run.
 
 .. list-table::
    :header-rows: 1
@@ -137,3 +137,70 @@ top-level run.
        every mask it holds, including the op it takes in the resolve cycle.
      - ``resolve_on_port``; the execution models keep and clear masks as the
        specification says
+
+Load-store unit
+---------------
+
+The load-store unit's architecture was reviewed before any of its RTL was
+written, by a reviewer who had only the requirements, the architecture
+description and the issue engine's interface specification, and who worked
+concrete cases through the whole unit. The cases found sound include a store's
+address write against a load search in the same cycle, violations with
+forwarding sources older and younger than the store, an invalidate meeting a
+load in each stage, a refill in the W cycle, a drain during a load's M cycle,
+pointer wrap and mispredict rollback. Every row below was fixed in the
+architecture before the RTL, and the specification in ``lsu_interface.rst``
+carries the fix. The tests in the last column run as ``make test BLOCK=lsu
+TEST=<name>``. They are still being written and none of them has been run yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LR-1
+     - A load hits and completes in W. In the next cycle the core commits it
+       and flushes for a later trap, and the flush drops the writeback
+       register, so the committed load's destination is never written.
+     - high
+     - A kill or flush never drops the writeback register. Writing a killed
+       load's destination is harmless, since its tag stays not ready until
+       its next producer broadcasts.
+     - Directed test ``lr1_wb_flush``
+   * - LR-2
+     - Allocation ready needed one free fence entry, but all four slots may
+       be fences (``fence r,rw; fence rw,rw; lw; fence r,rw``). A fence is
+       overwritten, never completes, and the reorder buffer hangs.
+     - high
+     - Eight fence entries, and allocation ready needs four free in each
+       queue.
+     - Directed test ``lr2_fence_bundle``
+   * - LR-3
+     - A load in M sees fence F pending while the cache takes F's last older
+       store and F clears. The load records the fence reason a cycle after
+       the release and waits for ever.
+     - high
+     - Readiness for the fence and store reasons is a level compare of
+       pointers, checked every cycle.
+     - Directed test ``lr3_fence_race``
+   * - LR-4
+     - A flush comes while a store is on the issue port. A new store takes
+       the same entry in the next cycle, and the flushed store arrives in A
+       and overwrites it, so younger loads forward its data and its
+       completion names a reused id.
+     - medium
+     - A flush, like a resolve or mispredict, also applies to the op that
+       arrives in A in the next cycle.
+     - Directed test ``lr4_flush_port``
+   * - LR-5
+     - A younger fence with nothing pending clears first and frees an entry
+       in the middle of the fence queue. The tail reaches the older fence's
+       entry and the next fence overwrites it.
+     - medium
+     - A fence also waits for every older fence, so fences clear in program
+       order and the queue frees from its head.
+     - Directed test ``lr5_fence_order``
