@@ -403,7 +403,7 @@
         bits = u_core.prog[i].fence;
         rob = ctrl_rob_of[i];
         alloc = ctrl_alloc_of[i];
-        wanted = alloc + 1;
+        wanted = alloc + 2;
         if (previous >= 0) wanted = ctrl_max(wanted, previous + 1);
         if (bits[3] && last_load >= 0) begin
           if (ctrl_commit_cycle(last_load, from) < 0) fail($sformatf("%s: load %0d never commits", name, last_load));
@@ -485,8 +485,8 @@
     u_cache.st_ready_pct = 100;
     ctrl_wait_done();
 
-    // completion cycle
-    wanted = alloc + 1;
+    // completion cycle, two after allocation at the earliest
+    wanted = alloc + 2;
     if (bits[3]) wanted = ctrl_max(wanted, ctrl_commit_cycle(miss_index, first_cycle) + 1);
     if (bits[2]) wanted = ctrl_max(wanted, ctrl_write_cycle(store_index, first_cycle) + 1);
     seen = ctrl_find("fn_cmp", fence_rob, alloc, cycle);
@@ -497,21 +497,22 @@
       fail($sformatf("%s: %0d completions", name, ctrl_count("fn_cmp", fence_rob, alloc, cycle)));
     if (seen < 0) seen = wanted;
 
-    // younger load, held when its first M is not after the completion
+    // Younger load, held when its first M comes before the completion. It is
+    // ready in the completion cycle, but not before the cycle after its W.
     done = ctrl_find("ld_cmp", load_rob, load_a + 2, cycle);
-    if (bits[1] && load_a + 1 <= seen) begin
+    if (bits[1] && load_a + 1 < seen) begin
       int ready;
-      ready = ctrl_max(load_a + 3, seen + 1);
+      ready = ctrl_max(load_a + 3, seen);
       if (!ctrl_match("cancel", load_tag, load_a + 2))
         fail($sformatf("%s: younger load (A in %0d) held by the fence has no cancel in W", name, load_a));
       if (done == load_a + 2) fail($sformatf("%s: younger load completes in its held first pass", name));
-      if (done < 0 || done <= seen + 1 || done > ready + 4)
-        fail($sformatf("%s: younger load completes in %0d, expected from %0d to %0d", name, done, seen + 2, ready + 4));
+      if (done < 0 || done < ready + 2 || done > ready + 4)
+        fail($sformatf("%s: younger load completes in %0d, expected from %0d to %0d", name, done, ready + 2, ready + 4));
       else if (!ctrl_match("wake", load_tag, done) || !ctrl_match("wb", load_tag, done + 1))
         fail($sformatf("%s: retry of the younger load (tag %0d) completes in %0d without its wakeup and writeback (%s; %s)",
                        name, load_tag, done, ctrl_results(done), ctrl_results(done + 1)));
-      if (load_a + 3 <= seen && ctrl_find("fence_hold", -1, load_a + 3, seen) < 0)
-        fail($sformatf("%s: no fence-hold event while the younger load waits (%0d to %0d)", name, load_a + 3, seen));
+      if (load_a + 3 < seen && ctrl_find("fence_hold", -1, load_a + 3, seen - 1) < 0)
+        fail($sformatf("%s: no fence-hold event while the younger load waits (%0d to %0d)", name, load_a + 3, seen - 1));
     end else begin
       if (ctrl_match("cancel", load_tag, load_a + 2))
         fail($sformatf("%s: younger load (A in %0d, fence done in %0d) is cancelled", name, load_a, seen));
@@ -1011,7 +1012,8 @@
   //
   // A bundle given in cycle 0 is not taken. The next one is taken in cycle 1,
   // its store is in A in cycle 2 and its load in cycle 3, the first cycle
-  // that the slot rule allows.
+  // that the slot rule allows. Its fence has nothing to wait for and
+  // completes in cycle 3.
 
   task automatic test_reset_first();
     ctrl_setup();
@@ -1130,8 +1132,13 @@
     if (!ctrl_match("load_a", 0, zero + 3)) fail($sformatf("%s: load of entry 0 not in A in cycle 3", name));
     else if (!ctrl_match("req", -1, zero + 4) || !ctrl_match("ld_cmp", -1, zero + 5) || !ctrl_match("wb", -1, zero + 6))
       fail($sformatf("%s: load in A in cycle 3 without request in 4, completion in 5 and writeback in 6", name));
-    if (!traffic && has_fence && !ctrl_match("fn_cmp", -1, zero + 2))
-      fail($sformatf("%s: fence allocated in cycle 1 does not complete in cycle 2", name));
+    if (!traffic && has_fence) begin
+      int fence_done;
+      fence_done = ctrl_find("fn_cmp", -1, zero, cycle);
+      if (fence_done != zero + 3)
+        fail($sformatf("%s: fence allocated in cycle 1 completes in cycle %0d, expected 3", name,
+                       fence_done < 0 ? -1 : fence_done - zero));
+    end
     if (ctrl_find("offer", -1, zero, zero + 4) >= 0)
       fail($sformatf("%s: store write offered in cycle %0d", name, ctrl_find("offer", -1, zero, zero + 4)));
   endtask
@@ -1276,8 +1283,9 @@
     ctrl_check_fences(first, last, first_cycle, "LR-2");
   endtask
 
-  // LR-3: a fence clears, or a store that a load waits for is written, in
-  // each cycle around the held load's M and W. The load must still retry.
+  // LR-3: a fence completes, or a store that a load waits for is written, in
+  // each cycle around the load's A, M and W. A load that is held must still
+  // retry, even when the fence or the store went while it was in M or W.
 
   task automatic test_lr3_fence_race();
     ctrl_setup();
@@ -1349,18 +1357,20 @@
     if (!by_store && !ctrl_match("fn_cmp", fence_rob, write + 1))
       fail($sformatf("%s: fence does not complete in %0d, the cycle after its store is written", name, write + 1));
 
-    // A fence holds the load when it completes in M or later, and the load
-    // is ready from the next cycle. A store holds it when it is still in the
-    // queue in M, and the load is ready from the cycle after the write.
-    held = by_store ? write >= a + 1 : write + 1 >= a + 1;
-    ready = by_store ? ctrl_max(a + 3, write + 1) : ctrl_max(a + 3, write + 2);
+    // A fence holds the load when it completes after the load's M, and the
+    // load is ready from the completion cycle. A store holds it when it is
+    // still in the queue in M, and the load is ready from the cycle after the
+    // write. Neither makes it ready before the cycle after its W.
+    held = by_store ? write >= a + 1 : write + 1 > a + 1;
+    ready = ctrl_max(a + 3, write + 1);
     done = ctrl_find("ld_cmp", load_rob, a + 2, cycle);
     if (held) begin
       if (!ctrl_match("cancel", load_tag, a + 2)) fail($sformatf("%s: no cancel in W (%0d)", name, a + 2));
       if (done < 0) fail($sformatf("%s: load never completes", name));
       else if (done == a + 2) fail($sformatf("%s: load completes in its first pass", name));
-      else if (done > ready + 4)
-        fail($sformatf("%s: ready in %0d, completes in %0d, expected by %0d", name, ready, done, ready + 4));
+      else if (done < ready + 2 || done > ready + 4)
+        fail($sformatf("%s: ready in %0d, completes in %0d, expected from %0d to %0d", name, ready, done, ready + 2,
+                       ready + 4));
       else if (!ctrl_match("wake", load_tag, done))
         fail($sformatf("%s: retry of tag %0d completes without its wakeup (%s)", name, load_tag, ctrl_results(done)));
     end else begin
