@@ -99,8 +99,14 @@ Load queue ports
        reset and in the first cycle after it.
    * - ``rq_lq_retry_valid``, ``rq_lq_retry_idx``
      - lq
-     - in A, the op in A is a retry of that entry. Never high in a cycle in
+     - in A, the op in A is a retry of that entry. The oldest load that is
+       ready in the reserved cycle itself is picked. Never high in a cycle in
        which a new load may arrive.
+   * - ``rq_lsu_ld_valid``, ``rq_lsu_ld_tag``, ``rq_lsu_ld_signed``
+     - core
+     - the load input in A. The queue writes the tag and sign into the entry
+       of ``rq_lsu_ld_lq_idx`` on every first pass, so a retry can return
+       them. The size comes back from the byte mask.
    * - ``rq_ld_a_idx``
      - ld
      - entry read in A, the retry index or the new load's index
