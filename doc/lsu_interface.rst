@@ -615,12 +615,16 @@ with exactly one of hit, miss or nack, and raises none of the three in a
 cycle that follows a cycle without a request. The unit ignores the answer to
 a request whose pass was killed.
 
-The cache must keep these rules, which the unit relies on.
+The cache must keep these rules, which the unit relies on. The protocol
+models in ``doc/lsu_model.rst`` found the data and invalidate rules, each
+with a counterexample that is kept as a directed test.
 
 * Data. A hit returns the doubleword's value including every store write the
   cache accepted before the request's cycle. A store accepted in the
   request's own cycle may or may not be included, because such a load finds
-  the store in the queue and does not use those bytes of the cache data.
+  the store in the queue and does not use those bytes of the cache data. The
+  value is the one the line held in the request's cycle (M). A remote write,
+  eviction or refill after that cycle must not show in the answer.
 * Refill. After a miss of line ``L`` answered in cycle X, the cache sends a
   refill notification of ``L`` in X or a later cycle. One notification serves
   every miss of ``L`` answered in or before its cycle.
@@ -629,8 +633,10 @@ The cache must keep these rules, which the unit relies on.
   sends a refill notification of ``L``, takes a store write to ``L``, or gets
   a request to ``L`` that it answers with a hit. Between such a cycle and a
   later remote write to ``L`` (which takes effect at the end of its cycle),
-  both included, there must be an invalidate of ``L``. Note that a store
-  write counts. A load that forwarded from that store in its acceptance cycle
+  both included, there must be an invalidate of ``L``. The invalidate is sent
+  in the cycle the line leaves, never after a refill notification or a hit
+  answer for ``L`` that follows its leaving. Note that a store write counts,
+  and so does a refill in the cycle of a remote write to the same line. A load that forwarded from that store in its acceptance cycle
   keeps the store's value, and only the invalidate lets the load-to-load
   search find that load.
 * Progress. The cache does not nack the requests of one load without end, and
