@@ -1,4 +1,12 @@
 // Data cache model: memory image, hit, miss and nack answers, refills, evictions, store writes
+//
+// The model keeps the cache rules that the unit relies on, in every mode
+// (random rates, scripted answers and trace replay). A hit carries the
+// doubleword as it was in the request's M cycle, before the store write and
+// the remote write of that cycle land. A remote write has its invalidate in
+// its own cycle, so it is reported for a line refilled, hit or written by an
+// accepted store in that cycle or before, and no refill or answer comes
+// between the line leaving and its invalidate. Evictions change no data.
 module rq_lsu_tb_cache (
     input bit clk,
     input logic req_valid,
@@ -48,6 +56,7 @@ module rq_lsu_tb_cache (
   bit [33:0] recent[$];
   bit req_pending;
   bit [36:0] req_q_addr;
+  longint unsigned req_data;
   bit evict_want;
   bit [33:0] evict_line;
   int cycle;
@@ -118,7 +127,7 @@ module rq_lsu_tb_cache (
       case (next.answer)
         ANSWER_HIT: begin
           hit = 1;
-          data = read(req_q_addr);
+          data = req_data;
           hits++;
         end
         ANSWER_MISS: begin
@@ -167,19 +176,20 @@ module rq_lsu_tb_cache (
     return granted;
   endfunction
 
-  // sample phase: the store write lands in the cycle it is taken
+  // sample phase: hit data first, then the store write taken in this cycle
   function automatic bit sample();
     bit taken;
+    req_pending = req_valid === 1'b1;
+    req_q_addr = req_addr;
+    if (req_pending) begin
+      req_data = read(req_addr);
+      recent.push_back(req_addr[36:3]);
+      if (recent.size() > 16) void'(recent.pop_front());
+    end
     taken = st_valid === 1'b1 && st_ready;
     if (taken) begin
       write(st_addr, st_mask, st_data);
       writes++;
-    end
-    req_pending = req_valid === 1'b1;
-    req_q_addr = req_addr;
-    if (req_pending) begin
-      recent.push_back(req_addr[36:3]);
-      if (recent.size() > 16) void'(recent.pop_front());
     end
     return taken;
   endfunction

@@ -323,7 +323,7 @@
     end
   endtask
 
-  // the remote writer's invalidate goes out in cycle c and its write lands in c+1
+  // the remote writer's invalidate goes out in cycle c and its write lands at the end of c
   task automatic order_remote_at(longint unsigned addr, longint unsigned value, int c);
     order_goto(c);
     u_remote.seed(dw_of(addr), value);
@@ -1134,6 +1134,9 @@
     order_miss_one("refill in the W of the miss", base + 64'h040, 0);
     order_miss_one("refill a cycle after the W", base + 64'h080, 1);
     order_miss_line(base + 64'h0c0);
+    // The cache model sends one refill a cycle, so the refills still due from
+    // the loads above would shift the timing of the next case.
+    while (u_cache.refills.size() != 0) wait_cycles(1);
     order_miss_other(base + 64'h100, base + 64'h140);
   endtask
 

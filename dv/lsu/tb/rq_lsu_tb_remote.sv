@@ -1,4 +1,4 @@
-// Remote writer: another agent's doubleword writes, each after an invalidate of its line
+// Remote writer: another agent's doubleword writes, each with an invalidate of its line
 module rq_lsu_tb_remote (
     input bit clk,
     output bit rw_valid,
@@ -19,8 +19,6 @@ module rq_lsu_tb_remote (
   write_t seeds[$];
   write_t pending;
   bit want;
-  write_t armed_write;
-  bit armed;
   longint writes;
 
   function automatic bit chance(int pct);
@@ -35,7 +33,6 @@ module rq_lsu_tb_remote (
 
   function automatic void clear();
     want = 0;
-    armed = 0;
     rw_valid = 0;
   endfunction
 
@@ -56,24 +53,22 @@ module rq_lsu_tb_remote (
     return pending.addr[36:3];
   endfunction
 
-  // The write lands in the cycle after its invalidate. A load whose request
-  // is in the invalidate's cycle still reads the old value, so a later load
-  // that reads the new one always finds the earlier load observed.
+  // The write lands at the end of the cycle of its invalidate. A load whose
+  // request is in that cycle still reads the old value and is observed, and
+  // a line refilled, hit or stored to in that cycle is reported with it.
   function automatic void grant(bit granted);
-    rw_valid = armed;
-    rw_addr = armed ? armed_write.addr : 37'({$urandom, $urandom});
-    rw_mask = armed ? armed_write.mask : 8'($urandom);
-    rw_data = armed ? armed_write.data : {$urandom, $urandom};
-    if (armed) writes++;
-    armed = granted;
+    rw_valid = granted;
+    rw_addr = granted ? pending.addr : 37'({$urandom, $urandom});
+    rw_mask = granted ? pending.mask : 8'($urandom);
+    rw_data = granted ? pending.data : {$urandom, $urandom};
     if (granted) begin
-      armed_write = pending;
+      writes++;
       want = 0;
     end
   endfunction
 
   function automatic bit busy();
-    return want || armed || seeds.size() != 0;
+    return want || seeds.size() != 0;
   endfunction
 
 endmodule

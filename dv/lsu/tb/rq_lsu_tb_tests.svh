@@ -58,6 +58,9 @@
       if (finishing) return;
       wait_cycles(1);
     end
+    // The reference model takes the last commit at this edge, so two more
+    // cycles let it check that commit before the test ends.
+    wait_cycles(2);
   endtask
 
   // no faults, kills, flushes, mispredicts, fences or invalidates

@@ -533,6 +533,7 @@ module tb_lsu;
   `include "rq_lsu_tb_tests.svh"
   `include "rq_lsu_tb_order.svh"
   `include "rq_lsu_tb_ctrl.svh"
+  `include "rq_lsu_tb_model.svh"
 
   // the first reset asserts before the first clock edge
   initial begin
@@ -549,6 +550,7 @@ module tb_lsu;
         bit known;
         order_test(test_name, known);
         if (!known) ctrl_test(test_name, known);
+        if (!known) model_test(test_name, known);
         if (!known) fail({"unknown test ", test_name});
       end
     endcase
