@@ -155,10 +155,12 @@ module rq_lsu_drain (
       rq_drn_tag_hot;
 
   // allocation slots
-  // A slot's fence entry, load bound and store bound are the registered tails
-  // plus the older slots of the same kind in the bundle.
+  // A slot's load bound and store bound are the registered tails plus the
+  // older slots of the same kind in the bundle. A slot that takes a fence
+  // entry writes the entry at the fence tail plus its rank, the number of
+  // older slots that take one.
   reg [SLOTS-1:0] rq_drn_slot_take;
-  reg [SLOTS*FQ_PTR_W-1:0] rq_drn_slot_ptr;
+  reg [SLOTS*FQ_PTR_W-1:0] rq_drn_slot_rank;
   reg [SLOTS*LQ_PTR_W-1:0] rq_drn_slot_lq_bound;
   reg [SLOTS*SQ_PTR_W-1:0] rq_drn_slot_sq_bound;
   reg [FQ_PTR_W-1:0] rq_drn_older_fences;
@@ -175,7 +177,7 @@ module rq_lsu_drain (
       rq_drn_slot_take[slot] = rq_lsu_alloc_valid[slot] &
           (rq_drn_slot_kind == RQ_LSU_KIND_FENCE) & ~rq_lsu_flush &
           ~(|(rq_lsu_alloc_mask[slot*MASK_W+:MASK_W] & rq_drn_kill_vec));
-      rq_drn_slot_ptr[slot*FQ_PTR_W+:FQ_PTR_W] = rq_drn_fq_tail_q + rq_drn_older_fences;
+      rq_drn_slot_rank[slot*FQ_PTR_W+:FQ_PTR_W] = rq_drn_older_fences;
       rq_drn_slot_lq_bound[slot*LQ_PTR_W+:LQ_PTR_W] = rq_lq_tail + rq_drn_older_loads;
       rq_drn_slot_sq_bound[slot*SQ_PTR_W+:SQ_PTR_W] = rq_sq_tail + rq_drn_older_stores;
       rq_drn_older_fences = rq_drn_older_fences + {{(FQ_PTR_W - 1) {1'b0}}, rq_drn_slot_take[slot]};
@@ -193,7 +195,11 @@ module rq_lsu_drain (
   wire [FQ_PTR_W-1:0] rq_drn_alloc_count = rq_drn_older_fences;
 
   // entry writes
+  // Each entry compares the slot ranks with its own distance from the
+  // registered tail, rather than each slot's pointer with the entry index, so
+  // that no add stands between the branch kill and the write enables.
   reg [FENCES-1:0] rq_drn_fq_write;
+  reg [FQ_IDX_W-1:0] rq_drn_entry_dist;
   reg [FENCES-1:0] rq_drn_wr_pr;
   reg [FENCES-1:0] rq_drn_wr_pw;
   reg [FENCES-1:0] rq_drn_wr_sr;
@@ -204,6 +210,7 @@ module rq_lsu_drain (
 
   always @(*) begin
     for (entry = 0; entry < FENCES; entry = entry + 1) begin
+      rq_drn_entry_dist = entry[FQ_IDX_W-1:0] - rq_drn_fq_tail_q[FQ_IDX_W-1:0];
       rq_drn_fq_write[entry] = 1'b0;
       rq_drn_wr_pr[entry] = 1'b0;
       rq_drn_wr_pw[entry] = 1'b0;
@@ -214,7 +221,7 @@ module rq_lsu_drain (
       rq_drn_wr_sq_bound[entry*SQ_PTR_W+:SQ_PTR_W] = {SQ_PTR_W{1'b0}};
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         if (rq_drn_slot_take[slot] &&
-            rq_drn_slot_ptr[slot*FQ_PTR_W+:FQ_IDX_W] == entry[FQ_IDX_W-1:0]) begin
+            rq_drn_slot_rank[slot*FQ_PTR_W+:FQ_IDX_W] == rq_drn_entry_dist) begin
           rq_drn_fq_write[entry] = 1'b1;
           rq_drn_wr_pr[entry] = rq_lsu_alloc_fence[slot*RQ_LSU_FENCE_W+RQ_LSU_FENCE_PR];
           rq_drn_wr_pw[entry] = rq_lsu_alloc_fence[slot*RQ_LSU_FENCE_W+RQ_LSU_FENCE_PW];
@@ -249,15 +256,18 @@ module rq_lsu_drain (
   wire rq_drn_clear = rq_drn_head_done & ~rq_lsu_flush & ~(|(rq_drn_head_mask & rq_drn_kill_vec));
 
   // mispredict kill
+  wire [FENCES-1:0] rq_drn_cmp_hot = {FENCES{rq_drn_cmp_valid_q}} &
+      ({{(FENCES - 1) {1'b0}}, 1'b1} << rq_drn_cmp_idx_q);
+  reg [FENCES-1:0] rq_drn_fq_hit;
   reg [FENCES-1:0] rq_drn_fq_kill;
   reg [FQ_PTR_W-1:0] rq_drn_kill_count;
 
   always @(*) begin
     rq_drn_kill_count = {FQ_PTR_W{1'b0}};
     for (entry = 0; entry < FENCES; entry = entry + 1) begin
-      rq_drn_fq_kill[entry] = rq_drn_fq_valid_q[entry] &
-          ~(rq_drn_cmp_valid_q & (rq_drn_cmp_idx_q == entry[FQ_IDX_W-1:0])) &
-          (|(rq_drn_fq_mask_q[entry*MASK_W+:MASK_W] & rq_drn_kill_vec));
+      rq_drn_fq_hit[entry] = |(rq_drn_fq_mask_q[entry*MASK_W+:MASK_W] & rq_drn_kill_vec);
+      rq_drn_fq_kill[entry] = rq_drn_fq_valid_q[entry] & ~rq_drn_cmp_hot[entry] &
+          rq_drn_fq_hit[entry];
       rq_drn_kill_count = rq_drn_kill_count + {{(FQ_PTR_W - 1) {1'b0}}, rq_drn_fq_kill[entry]};
     end
   end
@@ -271,8 +281,7 @@ module rq_lsu_drain (
   always @(*) begin
     for (entry = 0; entry < FENCES; entry = entry + 1) begin
       rq_drn_fq_valid_next[entry] = ~rq_lsu_flush & (rq_drn_fq_write[entry] |
-          (rq_drn_fq_valid_q[entry] & ~rq_drn_fq_kill[entry] &
-           ~(rq_drn_cmp_valid_q & (rq_drn_cmp_idx_q == entry[FQ_IDX_W-1:0]))));
+          (rq_drn_fq_valid_q[entry] & ~rq_drn_fq_kill[entry] & ~rq_drn_cmp_hot[entry]));
       if (rq_drn_fq_write[entry]) begin
         rq_drn_fq_mask_next[entry*MASK_W+:MASK_W] = rq_drn_wr_mask[entry*MASK_W+:MASK_W] &
             ~rq_drn_clear_vec;
@@ -296,36 +305,73 @@ module rq_lsu_drain (
       {{(FQ_PTR_W - 1) {1'b0}}, rq_drn_clear};
 
   // oldest successor-read fence
-  // The walk starts at the registered head. A head that clears this cycle is
-  // already invalid in the next state, and no allocation of this cycle can
-  // land in its entry while the ring holds anything else.
+  // The search runs on the registered queue, so the kill and the clear of this
+  // cycle only choose among the head, the oldest such fence behind it and the
+  // bundle's first. This relies on the queue's order. Entries are allocated
+  // into free entries at the tail and killed from the tail, so a surviving
+  // fence stays ahead of every new one, and a killed fence takes every younger
+  // entry with it.
+  function [FENCES-1:0] oldest;
+    input [FENCES-1:0] set;
+    input [FQ_IDX_W-1:0] start;
+    reg [FENCES-1:0] upper;
+    reg [FENCES-1:0] search;
+    reg found;
+    integer index;
+    begin
+      for (index = 0; index < FENCES; index = index + 1) begin
+        upper[index] = set[index] & (index[FQ_IDX_W-1:0] >= start);
+      end
+      search = (|upper) ? upper : set;
+      found  = 1'b0;
+      for (index = 0; index < FENCES; index = index + 1) begin
+        oldest[index] = search[index] & ~found;
+        found = found | search[index];
+      end
+    end
+  endfunction
+
   wire [FENCES-1:0] rq_drn_head_hot = {{(FENCES - 1) {1'b0}}, 1'b1} << rq_drn_head_idx;
-  wire [FENCES-1:0] rq_drn_sr_next = rq_drn_fq_valid_next & rq_drn_fq_sr_next &
-      ~({FENCES{rq_drn_clear}} & rq_drn_head_hot);
-  reg [FENCES-1:0] rq_drn_sr_upper;
-  reg [FENCES-1:0] rq_drn_sr_search;
-  reg [FENCES-1:0] rq_drn_sr_pick;
-  reg rq_drn_sr_found;
-  reg [LQ_PTR_W-1:0] rq_drn_sr_bound_next;
+  wire [FENCES-1:0] rq_drn_sr_now = rq_drn_fq_valid_q & rq_drn_fq_sr_q & ~rq_drn_cmp_hot;
+  wire [FENCES-1:0] rq_drn_sr_behind = oldest(rq_drn_sr_now & ~rq_drn_head_hot, rq_drn_head_idx);
+  wire rq_drn_sr_at_head = |(rq_drn_sr_now & rq_drn_head_hot);
+  wire rq_drn_sr_any_behind = |rq_drn_sr_behind;
+
+  reg [LQ_PTR_W-1:0] rq_drn_behind_bound;
 
   always @(*) begin
+    rq_drn_behind_bound = {LQ_PTR_W{1'b0}};
     for (entry = 0; entry < FENCES; entry = entry + 1) begin
-      rq_drn_sr_upper[entry] = rq_drn_sr_next[entry] & (entry[FQ_IDX_W-1:0] >= rq_drn_head_idx);
-    end
-    rq_drn_sr_search = (|rq_drn_sr_upper) ? rq_drn_sr_upper : rq_drn_sr_next;
-
-    rq_drn_sr_found  = 1'b0;
-    for (entry = 0; entry < FENCES; entry = entry + 1) begin
-      rq_drn_sr_pick[entry] = rq_drn_sr_search[entry] & ~rq_drn_sr_found;
-      rq_drn_sr_found = rq_drn_sr_found | rq_drn_sr_search[entry];
-    end
-
-    rq_drn_sr_bound_next = {LQ_PTR_W{1'b0}};
-    for (entry = 0; entry < FENCES; entry = entry + 1) begin
-      rq_drn_sr_bound_next = rq_drn_sr_bound_next |
-          (rq_drn_fq_lq_bound_next[entry*LQ_PTR_W+:LQ_PTR_W] & {LQ_PTR_W{rq_drn_sr_pick[entry]}});
+      rq_drn_behind_bound = rq_drn_behind_bound |
+          (rq_drn_fq_lq_bound_q[entry*LQ_PTR_W+:LQ_PTR_W] & {LQ_PTR_W{rq_drn_sr_behind[entry]}});
     end
   end
+
+  // first successor-read fence of the bundle
+  reg rq_drn_new_sr;
+  reg [LQ_PTR_W-1:0] rq_drn_new_sr_bound;
+
+  always @(*) begin
+    rq_drn_new_sr = 1'b0;
+    rq_drn_new_sr_bound = {LQ_PTR_W{1'b0}};
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (!rq_drn_new_sr && rq_drn_slot_take[slot] &&
+          rq_lsu_alloc_fence[slot*RQ_LSU_FENCE_W+RQ_LSU_FENCE_SR]) begin
+        rq_drn_new_sr = 1'b1;
+        rq_drn_new_sr_bound = rq_drn_slot_lq_bound[slot*LQ_PTR_W+:LQ_PTR_W];
+      end
+    end
+  end
+
+  // choice after this cycle's events
+  wire rq_drn_head_stays = rq_drn_sr_at_head & ~rq_lsu_flush & ~rq_drn_clear &
+      ~(|(rq_drn_head_hot & rq_drn_fq_hit));
+  wire rq_drn_behind_stays = rq_drn_sr_any_behind & ~rq_lsu_flush &
+      (~rq_drn_sr_at_head | rq_drn_clear) & ~(|(rq_drn_sr_behind & rq_drn_fq_hit));
+  wire rq_drn_sr_pending_next = rq_drn_head_stays | rq_drn_behind_stays | rq_drn_new_sr;
+  wire [LQ_PTR_W-1:0] rq_drn_sr_bound_next = rq_drn_head_stays ? rq_drn_head_lq_bound
+                                          : rq_drn_behind_stays ? rq_drn_behind_bound
+                                          : rq_drn_new_sr_bound;
 
   // registers
   always @(posedge clk or negedge rst_n) begin
@@ -365,7 +411,7 @@ module rq_lsu_drain (
       rq_drn_cmp_valid_q  <= rq_drn_clear;
       rq_drn_cmp_idx_q    <= rq_drn_head_idx;
       rq_drn_alloc_ok_q   <= rq_drn_fq_used_next <= ALLOC_LIMIT;
-      rq_drn_sr_pending_q <= |rq_drn_sr_next;
+      rq_drn_sr_pending_q <= rq_drn_sr_pending_next;
       rq_drn_sr_bound_q   <= rq_drn_sr_bound_next;
     end
   end
