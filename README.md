@@ -8,6 +8,10 @@ each port. Dependents of single-cycle ops issue back to back, and dependents
 of loads wake speculatively three cycles after the load and are replayed
 selectively when the load misses.
 
+The repository also holds the first companion block, the load-store unit
+`rq_lsu` (see [Load-store unit](#load-store-unit) below), which plugs into
+Randers-IQ's load and store-address ports and can be used alone.
+
 This is release 1.0. The RTL is Verilog-2005 and ships in two builds from
 one source. The full build compares 7-bit tags in every queue entry. The
 split build divides the queue into regions that compare 5, 6 and 7 bits and
@@ -87,7 +91,8 @@ The test command is `bash .ci/run`. It installs what it needs (the RISC-V
 cross compiler and the device-tree compiler from Debian, and the ISA
 simulator from the PyPI package `spike`, unpacked under `build/`), then runs
 `make lint`, `make progs-check`, `make test`, `make unit`, `make elab`,
-`make formal`, `make mutants-ci` and `make coverage`, and ends with one
+the same lint, test and elaboration targets with `BLOCK=lsu`, `make formal`,
+`make mutants-ci` and `make coverage`, and ends with one
 `N passed, N failed` line. The program tests are RV64IM programs of our own
 in `dv/tests/cases`, built with `gcc-riscv64-unknown-elf` and run in Spike
 with `--log-commits`. The testbench compares every committed destination
@@ -200,3 +205,120 @@ check shows a data corruption or a hang. What is still open is listed here.
   specified, so it is looser than the specification there.
 - The routed netlists are not simulated. They are proved equal to the RTL,
   and the gate-level runs use the synthesized netlists, with two tests each.
+
+## Load-store unit
+
+`rq_lsu` holds every load and store of the core from dispatch until it leaves
+memory order. It executes one load and one store a cycle, forwards store data
+to younger loads, replays loads that miss, are nacked or wait for a partly
+overlapping store or a fence, and reports ordering violations so that the
+core can refetch. It enforces RVWMO for cacheable main memory and reaches the
+data cache through a port of its own. Its load and store inputs follow the
+timing of Randers-IQ's load and store-address ports: a load's dependents can
+wake three cycles after the load and get the cancel one cycle later.
+
+```
+ allocation, 4 slots           load port        store port
+        |                          |                |
+  +-----v---------+   retry   +----v---------+  +---v----------+
+  | rq_lsu_lq     |---------->| rq_lsu_ld    |  | rq_lsu_st    |
+  | 32 loads,     |<----------| A  M  W  WB  |  | A  M         |
+  | waits, both   |  M, W     +--+-------+---+  +--+-------+---+
+  | order searches|              |       |         |       | store search
+  | report        |<-------------+-------+---------+-------+
+  +-------+-------+       +------v-------+  +------v-------+
+          |               | rq_lsu_fwd   |  | rq_lsu_sq    |
+          |               | age mask,    |<-| 32 stores,   |
+          |               | youngest     |  | addresses,   |
+          |               | older match  |  | data lanes   |
+          |               +--------------+  +------+-------+
+          |                                        | committed head
+          |  fence hold   +--------------+         |
+          +<--------------| rq_lsu_drain |<--------+
+                          | 8 fences,    |-----> store write to the cache
+                          | drain        |
+                          +--------------+
+```
+
+Features:
+
+- Load and store queues of 32 entries and a fence queue of 8, allocated four
+  slots a cycle in program order, with a registered allocation ready.
+- Load pipe A, M, W and a writeback register that a kill or flush never
+  drops. A load that hits or forwards in full has its value on the writeback
+  port three cycles after A, and a load that does not complete raises its
+  cancel two cycles after A.
+- Store-to-load forwarding from the youngest older store with a known
+  address, including committed stores that are not yet written. Loads execute
+  past older stores whose addresses are unknown.
+- Store-to-load and load-to-load (CoRR) violation searches, one report a
+  cycle, the older first.
+- Waits for a refill, a nack, a partly overlapping store or a fence, with
+  level readiness, a retry slot reserved two cycles ahead through
+  `rq_lsu_ld_slot_free`, and a refill wakeup for every completed retry.
+- FENCE with its four bits, cleared in program order. Misaligned and
+  out-of-range accesses complete with their cause.
+- Branch-mask kill and clear, flush and reset as Randers-IQ does them, and
+  one-cycle events for performance counters.
+
+The port specification is [doc/lsu_interface.rst](doc/lsu_interface.rst),
+the unit contract [doc/lsu_microarchitecture.rst](doc/lsu_microarchitecture.rst),
+the protocol models and what they found
+[doc/lsu_model.rst](doc/lsu_model.rst), and the review findings are the LR
+rows of [doc/design_review.rst](doc/design_review.rst). Software has no view
+of the unit, so there are no registers and no register header.
+
+### Using it
+
+| Command | What it does |
+| --- | --- |
+| `make test BLOCK=lsu TEST=forward` | one test of the unit (`SEED=` picks the seed) |
+| `make test BLOCK=lsu TEST=spike_prog PROG=qsort` | a program's loads and stores, issued out of order, every committed load value checked against the ISA simulator's commit log |
+| `make test BLOCK=lsu` | the unit's whole regression, [dv/lsu/regress.list](dv/lsu/regress.list) |
+| `make lint BLOCK=lsu`, `make elab BLOCK=lsu` | lint and the synthesis tool's structural checks of the unit |
+| `make synth BLOCK=lsu` | full-size synthesis at 400 MHz, ASAP7 slow corner, with the M-stage search paths reported |
+| `make model` | the two Murphi models, with rumur, outside CI |
+
+The testbench has a transaction-level reference model written from the
+specification, which checks every committed load value against RVWMO, every
+violation report, result, completion and store write. The core model
+allocates, issues out of order with random delays, kills, mispredicts with
+wrong-path ops, flushes, and refetches after a violation report. The cache
+model answers hit, miss or nack by script or at random, sends refills late
+and evicts lines, and a remote writer changes memory behind the unit. The
+forwarding search also has a unit testbench of its own in `make unit`.
+
+### Measured results
+
+| Figure | Target | Measured | Measured by |
+| --- | --- | --- | --- |
+| load that hits or forwards in full: cancel, and cycles from A to its value on the writeback port | no cancel, 3 | no cancel, 3 (2,682 loads) | `make test BLOCK=lsu TEST=hit` |
+| loads and stores taken per cycle with all hits and no waits, over 20,000 cycles | 1 and 1, `rq_lsu_ld_slot_free` high | 1.000 and 1.000, slot free never low | `make test BLOCK=lsu TEST=stream` |
+| cells, flops | | 49,504, 8,843 | `make synth BLOCK=lsu` |
+| worst setup slack at 2,500 ps | 0 or more | +114.8 ps | `make synth BLOCK=lsu` |
+| load's store-queue search, arrival and slack | within 2,500 ps | 1,691.5 ps, +701.1 ps | `make synth BLOCK=lsu` |
+| store's load-queue search, arrival and slack | within 2,500 ps | 1,685.6 ps, +752.6 ps | `make synth BLOCK=lsu` |
+| load's load-queue search, arrival and slack | within 2,500 ps | 1,775.6 ps, +634.4 ps | `make synth BLOCK=lsu` |
+| Murphi models: states, time | under 5 minutes each | message 13,466,825 states in 44 s, pipeline 4,913,463 in 150 s | `make model` |
+
+The regression of `make test BLOCK=lsu` has 38 runs, and every one passes.
+The five program traces check 159 (muldiv) to 3,888 (matmul) committed
+load values each against the ISA simulator's log.
+
+### Known issues
+
+- No layout, equivalence check or gate-level run of the unit has been made
+  (`make pnr`, `make equiv` and `make gls` take Randers-IQ only), and the
+  synthesis figures above are from one full-size run.
+- No line or branch coverage and no formal proof of the unit are measured.
+  The plan's proofs (exactly-once in-order drain, forwarding of the youngest
+  older store's bytes, a bound on retry) are not written. A Verilator build of
+  the whole unit testbench was stopped after 18 minutes on one large
+  generated file, so the coverage flow would need the bench split first.
+- The protocol models run at a reduced size to stay under five minutes:
+  [doc/lsu_model.rst](doc/lsu_model.rst) lists what they leave out, and
+  rumur's own liveness check did not finish and is replaced by bounded
+  progress checks.
+- Four of the five counterexamples of the models are rules for the cache,
+  not for the unit. The unit's correctness under RVWMO depends on the cache
+  keeping them, as the interface specification states.
