@@ -534,6 +534,7 @@ module tb_lsu;
   `include "rq_lsu_tb_order.svh"
   `include "rq_lsu_tb_ctrl.svh"
   `include "rq_lsu_tb_model.svh"
+  `include "rq_lsu_tb_addr.svh"
 
   // the first reset asserts before the first clock edge
   initial begin
@@ -551,6 +552,7 @@ module tb_lsu;
         order_test(test_name, known);
         if (!known) ctrl_test(test_name, known);
         if (!known) model_test(test_name, known);
+        if (!known) addr_test(test_name, known);
         if (!known) fail({"unknown test ", test_name});
       end
     endcase
