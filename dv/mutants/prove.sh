@@ -2,19 +2,24 @@
 # Prove a table row equivalent to the RTL with eqy, or with sby on the row's miter
 set -euo pipefail
 
-# Usage: dv/mutants/prove.sh <id> [full|split]
+# Usage: dv/mutants/prove.sh <id> [full|split|lsu]
 # The gold design is rtl/ and the gate design a copy with the row applied,
 # both read with the build's defines. A row whose test is eqy:<build> is
 # proved by eqy on the module of the row's file. A row whose test is
 # sby:<build> is proved by sby on dv/mutants/<id>_miter.sv, which compares
 # the gold module with the copy, renamed <module>_mutant.
 id=$1
-build=${2:-full}
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/table.tsv
 
 IFS=$'\t' read -r _ file line old new test _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
 [ -n "${file:-}" ] || { echo "no row $id" >&2; exit 2; }
+
+# The build defaults to the one the row's test names.
+case $test in
+  eqy:* | sby:*) build=${2:-${test#*:}} ;;
+  *) build=${2:-full} ;;
+esac
 top=$(basename "$file" .v)
 method=${test%%:*}
 work=$root/build/mutants/$id-$method-$build
@@ -29,6 +34,19 @@ fi
 awk -v at="$line" -v new="$new" 'FNR == at { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) new } { print }' \
   "$root/$file" >"$work/gate/$file"
 
+# The build's sources under one read command, without the newline. The
+# load-store unit's rows name the build lsu and read rtl/lsu.
+sources() {
+  local reader=$1 dir=$2
+  if [ "$build" = lsu ]; then
+    printf '%s -I%s/rtl/lsu' "$reader" "$dir"
+    ls "$dir"/rtl/lsu/rq_lsu_*.v | tr '\n' ' ' | sed 's/^/ /'
+  else
+    printf '%s -I%s/rtl -I%s/rtl/%s' "$reader" "$dir" "$dir" "$build"
+    ls "$dir"/rtl/rq_*.v | grep -v '/rq_top\.v$' | tr '\n' ' ' | sed 's/^/ /'
+  fi
+}
+
 # sby on the row's miter. Registers without reset start at zero in both
 # copies and undefined constants are tied to zero, so that scorr can merge
 # the state the copies share before pdr runs.
@@ -42,8 +60,7 @@ if [ "$method" = sby ]; then
     echo "abc scorr; pdr"
     echo
     echo "[script]"
-    printf 'read_slang -I%s/rtl -I%s/rtl/%s' "$root" "$root" "$build"
-    ls "$root"/rtl/rq_*.v | grep -v '/rq_top\.v$' | tr '\n' ' ' | sed 's/^/ /'
+    sources read_slang "$root"
     echo " $work/gate/$file $root/dv/mutants/${id}_miter.sv --top rq_${id}_miter"
     echo "prep -top rq_${id}_miter"
     echo "flatten"
@@ -64,20 +81,15 @@ if [ "$method" = sby ]; then
   exit 0
 fi
 
-sources() {
-  local dir=$1
-  printf 'read -sv -I%s/rtl -I%s/rtl/%s' "$dir" "$dir" "$build"
-  ls "$dir"/rtl/rq_*.v | grep -v '/rq_top\.v$' | tr '\n' ' ' | sed 's/^/ /'
-  echo
-}
-
 {
   echo "[gold]"
-  sources "$root"
+  sources "read -sv" "$root"
+  echo
   echo "prep -top $top"
   echo
   echo "[gate]"
-  sources "$work/gate"
+  sources "read -sv" "$work/gate"
+  echo
   echo "prep -top $top"
   echo
   echo "[strategy sat]"

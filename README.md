@@ -135,8 +135,8 @@ sizes in `rtl/rq_defs.vh`. No make target counts them in the netlist.
 registers, and at 8 entries in both builds that every port takes its oldest
 ready op and that a ready op is on its port within one cycle per older op on
 that port (8 cycles at 8 entries). [formal/README.rst](formal/README.rst)
-lists the proofs, their assumptions and run times. Of the 30 rows of the
-mutant table, 24 are killed by a test and run in CI, 4 are proved equivalent
+lists the proofs, their assumptions and run times. Of Randers-IQ's 30 rows
+of the mutant table (m01 to m30), 24 are killed by a test and run in CI, 4 are proved equivalent
 and 2 are waived with reasons (`make mutants`, results in
 [dv/mutants/results.tsv](dv/mutants/results.tsv)).
 
@@ -301,7 +301,12 @@ forwarding search also has a unit testbench of its own in `make unit`.
 | load's load-queue search, arrival and slack | within 2,500 ps | 1,775.6 ps, +634.4 ps | `make synth BLOCK=lsu` |
 | Murphi models: states, time | under 5 minutes each | message 13,466,825 states in 44 s, pipeline 4,913,463 in 150 s | `make model` |
 
-The regression of `make test BLOCK=lsu` has 38 runs, and every one passes.
+The regression of `make test BLOCK=lsu` has 39 runs, and every one passes.
+Of the 30 rows of the mutant table over the unit's RTL (m31 to m60), 22 are
+killed by a test and run in CI, 6 are proved equivalent at their module's
+ports by sby on a miter, and 2 are waived, because they change a data
+register's reset value that reaches a unit port only while its valid is low
+(`make mutants`, reasons in [dv/mutants/results.tsv](dv/mutants/results.tsv)).
 The five program traces check 159 (muldiv) to 3,888 (matmul) committed
 load values each against the ISA simulator's log.
 
