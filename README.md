@@ -299,7 +299,7 @@ forwarding search also has a unit testbench of its own in `make unit`.
 | load's store-queue search, arrival and slack | within 2,500 ps | 1,691.5 ps, +701.1 ps | `make synth BLOCK=lsu` |
 | store's load-queue search, arrival and slack | within 2,500 ps | 1,685.6 ps, +752.6 ps | `make synth BLOCK=lsu` |
 | load's load-queue search, arrival and slack | within 2,500 ps | 1,775.6 ps, +634.4 ps | `make synth BLOCK=lsu` |
-| Murphi models: states, time | under 5 minutes each | message 13,466,825 states in 44 s, pipeline 4,913,463 in 150 s | `make model` |
+| Murphi models: states, time | under 5 minutes each | message 13,466,825 states in 36 s, pipeline 4,913,463 in 127 s, on 8 cores | `make model` |
 
 The regression of `make test BLOCK=lsu` has 39 runs, and every one passes.
 Of the 30 rows of the mutant table over the unit's RTL (m31 to m60), 22 are
