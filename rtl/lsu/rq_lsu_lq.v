@@ -287,10 +287,10 @@ module rq_lsu_lq (
           ~(|(rq_lsu_alloc_mask[slot*MASK_W+:MASK_W] & rq_lq_kill_vec));
       rq_lq_slot_ptr[slot*LQ_PTR_W+:LQ_PTR_W] = rq_lq_tail_q + rq_lq_older_loads;
       rq_lq_slot_sb[slot*SQ_PTR_W+:SQ_PTR_W] = rq_sq_tail + rq_lq_older_stores;
-      rq_lq_older_loads = rq_lq_older_loads + {{(LQ_PTR_W - 1) {1'b0}}, rq_lq_slot_load};
+      rq_lq_older_loads = rq_lq_older_loads + {{(LQ_PTR_W - 1) {1'b0}}, rq_lq_slot_kind == RQ_LSU_KIND_LOAD};
       rq_lq_older_stores = rq_lq_older_stores + {
         {(SQ_PTR_W - 1) {1'b0}},
-        rq_lsu_alloc_valid[slot] & (rq_lq_slot_kind == RQ_LSU_KIND_STORE)
+        rq_lq_slot_kind == RQ_LSU_KIND_STORE
       };
       rq_lq_alloc_count = rq_lq_alloc_count + {{(LQ_PTR_W - 1) {1'b0}}, rq_lq_slot_take[slot]};
     end

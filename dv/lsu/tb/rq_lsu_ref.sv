@@ -726,7 +726,8 @@ module rq_lsu_ref (
         fail($sformatf("allocation ready low with %0d load, %0d store and %0d fence entries free",
                        LQ_ENTRIES - lq.size(), SQ_ENTRIES - sq.size(), FENCES - fq.size()));
     end
-    if (!rq_lsu_alloc_ready || !rq_lsu_alloc_valid[0]) return;
+    // The indices hold whether or not the bundle is taken.
+    if (!rq_lsu_alloc_valid[0]) return;
     loads_before = 0;
     stores_before = 0;
     for (int s = 0; s < SLOTS; s++) begin
