@@ -75,7 +75,7 @@ in [doc/design_review.rst](doc/design_review.rst).
 | `make test BUILD=split TEST=spike_prog PROG=qsort` | one program, checked against the ISA simulator's commit log |
 | `make test` | the whole top-level regression in both builds |
 | `make compare` | every program in both builds, cycle counts and per-region stalls |
-| `make unit` | unit testbenches of `rq_fl` and of `rq_iq` with `rq_sel` |
+| `make unit` | unit testbenches of `rq_fl`, of `rq_iq` with `rq_sel`, and of the load-store unit's `rq_lsu_fwd` |
 | `make lint`, `make elab` | Verilator and slang lint, and the synthesis tool's structural checks |
 | `make formal` | the proofs listed in [formal/README.rst](formal/README.rst) |
 | `make coverage` | line and branch coverage of the RTL under Verilator, and the test plan's cover points |
