@@ -6,8 +6,9 @@ set -euo pipefail
 # The gold design is rtl/ and the gate design a copy with the row applied,
 # both read with the build's defines. A row whose test is eqy:<build> is
 # proved by eqy on the module of the row's file. A row whose test is
-# sby:<build> is proved by sby on dv/mutants/<id>_miter.sv, which compares
-# the gold module with the copy, renamed <module>_mutant.
+# sby:<build> is proved by sby on dv/mutants/<id>_miter.sv, or failing that
+# dv/mutants/<module>_miter.sv, which compares the gold module with the copy,
+# renamed <module>_mutant.
 id=$1
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/table.tsv
@@ -50,8 +51,16 @@ sources() {
 # sby on the row's miter. Registers without reset start at zero in both
 # copies and undefined constants are tied to zero, so that scorr can merge
 # the state the copies share before pdr runs.
+# A row without a miter of its own uses its module's plain miter, which
+# asserts only that every output matches.
 if [ "$method" = sby ]; then
   sed -i "s/^module $top (/module ${top}_mutant (/" "$work/gate/$file"
+  miter=$root/dv/mutants/${id}_miter.sv
+  miter_top=rq_${id}_miter
+  if [ ! -f "$miter" ]; then
+    miter=$root/dv/mutants/${top}_miter.sv
+    miter_top=${top}_miter
+  fi
   {
     echo "[options]"
     echo "mode prove"
@@ -61,8 +70,8 @@ if [ "$method" = sby ]; then
     echo
     echo "[script]"
     sources read_slang "$root"
-    echo " $work/gate/$file $root/dv/mutants/${id}_miter.sv --top rq_${id}_miter"
-    echo "prep -top rq_${id}_miter"
+    echo " $work/gate/$file $miter --top $miter_top"
+    echo "prep -top $miter_top"
     echo "flatten"
     echo "memory_map"
     echo "opt -fast"

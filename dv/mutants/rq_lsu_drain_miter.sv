@@ -1,9 +1,9 @@
-// Equivalence miter of the fence queue against the m55 copy
+// Equivalence miter of the fence queue against a mutated copy
 //
-// The row changes a default of the entry write data, which is only
-// stored under the entry's write enable. Both copies therefore reach the
-// same state, and scorr merges every register pair before pdr runs.
-module rq_m55_miter (
+// For rows that change a default of the entry write data, which is only
+// stored under the entry's write enable, both copies reach the same state,
+// and scorr merges every register pair before pdr runs.
+module rq_lsu_drain_miter (
     input wire clk,
     input wire rst_n,
     input wire rq_lsu_br_valid,
