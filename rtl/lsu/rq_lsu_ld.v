@@ -94,8 +94,6 @@ module rq_lsu_ld (
   localparam BYTES = RQ_LSU_DW_BYTES;
   localparam OFF_W = RQ_LSU_DW_OFF_W;
   localparam HIGH_W = XLEN - PADDR_W;
-  localparam IMM_W = RQ_LSU_IMM_W;
-  localparam MID_W = PADDR_W - IMM_W;
 
   input wire clk;
   input wire rst_n;
@@ -247,61 +245,24 @@ module rq_lsu_ld (
                     | (rq_ld_br_kill & |(rq_ld_a_mask_old & rq_ld_br_bit));
   wire rq_ld_a_live = (rq_ld_a_new | rq_ld_a_retry) & ~rq_ld_a_kill;
 
-  // A: address add
-  // Only the low IMM_W bits go through an adder. Above them the sum is the
-  // base, its increment or its decrement, picked by the immediate's sign and
-  // the carry out of the low part, with a second pick at PADDR_W. The
-  // increments, decrements and reductions are kept as nets of their own, so
-  // that synthesis cannot fold the pick back into a carry chain that starts
-  // at the late low carry.
-  wire rq_ld_a_imm_neg = rq_lsu_ld_imm[IMM_W-1];
-  wire [IMM_W:0] rq_ld_a_low_sum = {1'b0, rq_lsu_ld_base[IMM_W-1:0]} + {1'b0, rq_lsu_ld_imm};
-  wire rq_ld_a_low_carry = rq_ld_a_low_sum[IMM_W];
+  // A: address add and checks
+  wire [XLEN-1:0] rq_ld_a_sum;
+  wire rq_ld_a_misalign;
+  wire rq_ld_a_fault;
 
-  wire [MID_W-1:0] rq_ld_a_mid = rq_lsu_ld_base[PADDR_W-1:IMM_W];
-  (* keep *) wire [MID_W-1:0] rq_ld_a_mid_inc = rq_ld_a_mid + 1'b1;
-  (* keep *) wire [MID_W-1:0] rq_ld_a_mid_dec = rq_ld_a_mid - 1'b1;
-  (* keep *) wire rq_ld_a_mid_all = &rq_ld_a_mid;
-  (* keep *) wire rq_ld_a_mid_any = |rq_ld_a_mid;
-  wire rq_ld_a_mid_carry = rq_ld_a_imm_neg ? rq_ld_a_low_carry | rq_ld_a_mid_any
-                                           : rq_ld_a_low_carry & rq_ld_a_mid_all;
-  wire [MID_W-1:0] rq_ld_a_mid_sum = (rq_ld_a_imm_neg == rq_ld_a_low_carry) ? rq_ld_a_mid
-                                   : rq_ld_a_low_carry ? rq_ld_a_mid_inc
-                                   : rq_ld_a_mid_dec;
+  rq_lsu_agu #(
+      .PADDR_W(PADDR_W)
+  ) u_agu (
+      .rq_agu_base(rq_lsu_ld_base),
+      .rq_agu_imm(rq_lsu_ld_imm),
+      .rq_agu_size(rq_lsu_ld_size),
+      .rq_agu_sum(rq_ld_a_sum),
+      .rq_agu_misalign(rq_ld_a_misalign),
+      .rq_agu_fault(rq_ld_a_fault)
+  );
 
-  wire [HIGH_W-1:0] rq_ld_a_high = rq_lsu_ld_base[XLEN-1:PADDR_W];
-  (* keep *) wire [HIGH_W-1:0] rq_ld_a_high_inc = rq_ld_a_high + 1'b1;
-  (* keep *) wire [HIGH_W-1:0] rq_ld_a_high_dec = rq_ld_a_high - 1'b1;
-  wire [HIGH_W-1:0] rq_ld_a_high_sum = (rq_ld_a_imm_neg == rq_ld_a_mid_carry) ? rq_ld_a_high
-                                     : rq_ld_a_mid_carry ? rq_ld_a_high_inc
-                                     : rq_ld_a_high_dec;
-
-  wire [XLEN-1:0] rq_ld_a_sum = {rq_ld_a_high_sum, rq_ld_a_mid_sum, rq_ld_a_low_sum[IMM_W-1:0]};
   wire [XLEN-1:0] rq_ld_a_addr = rq_ld_a_retry ? {{HIGH_W{1'b0}}, rq_lq_a_addr} : rq_ld_a_sum;
   wire [BYTES-1:0] rq_ld_a_bytes = lane_mask(rq_ld_a_size, rq_ld_a_addr[OFF_W-1:0]);
-
-  // A: alignment and range checks
-  // The high part of the sum is zero when the high base bits are 0, all ones
-  // or 1, depending on the sign and the carry into bit PADDR_W. Both compares
-  // for the sign are ready before that carry, which then only selects.
-  wire [OFF_W-1:0] rq_ld_a_off = rq_ld_a_low_sum[OFF_W-1:0];
-  wire rq_ld_a_high_zero = ~|rq_ld_a_high;
-  wire rq_ld_a_high_ones = &rq_ld_a_high;
-  wire rq_ld_a_high_one = rq_ld_a_high == {{(HIGH_W - 1) {1'b0}}, 1'b1};
-  wire rq_ld_a_fault_carry = rq_ld_a_imm_neg ? ~rq_ld_a_high_zero : ~rq_ld_a_high_ones;
-  wire rq_ld_a_fault_no_carry = rq_ld_a_imm_neg ? ~rq_ld_a_high_one : ~rq_ld_a_high_zero;
-  wire rq_ld_a_fault = rq_ld_a_mid_carry ? rq_ld_a_fault_carry : rq_ld_a_fault_no_carry;
-
-  reg rq_ld_a_misalign;
-
-  always @* begin
-    case (rq_lsu_ld_size)
-      RQ_LSU_SIZE_B:  rq_ld_a_misalign = 1'b0;
-      RQ_LSU_SIZE_H:  rq_ld_a_misalign = rq_ld_a_off[0];
-      RQ_LSU_SIZE_W4: rq_ld_a_misalign = |rq_ld_a_off[1:0];
-      default:        rq_ld_a_misalign = |rq_ld_a_off;
-    endcase
-  end
 
   wire rq_ld_a_exc = ~rq_ld_a_retry & (rq_ld_a_misalign | rq_ld_a_fault);
   wire [RQ_LSU_CAUSE_W-1:0] rq_ld_a_cause = ~rq_ld_a_exc ? RQ_LSU_CAUSE_NONE

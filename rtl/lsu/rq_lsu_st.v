@@ -56,9 +56,6 @@ module rq_lsu_st (
   localparam BYTES = RQ_LSU_DW_BYTES;
   localparam OFF_W = RQ_LSU_DW_OFF_W;
   localparam BYTE_W = XLEN / BYTES;
-  localparam IMM_W = RQ_LSU_IMM_W;
-  localparam MID_W = PADDR_W - IMM_W;
-  localparam HIGH_W = XLEN - PADDR_W;
 
   localparam [BYTES-1:0] BYTES_B = 8'h01;
   localparam [BYTES-1:0] BYTES_H = 8'h03;
@@ -150,62 +147,45 @@ module rq_lsu_st (
       (|(rq_st_a_mask_prev & rq_st_kill_vec));
   wire rq_st_a_live = rq_lsu_st_valid & ~rq_lsu_st_kill & ~rq_st_a_killed;
 
-  // A: effective address
-  // The add is built as in the load pipe. Only the low IMM_W bits go through
-  // an adder, and the kept increments, decrements and reductions of the base
-  // are picked by the immediate's sign and the low carry, so the store-queue
-  // write does not wait for a carry chain over the upper bits.
-  wire rq_st_a_imm_neg = rq_lsu_st_imm[IMM_W-1];
-  wire [IMM_W:0] rq_st_a_low_sum = {1'b0, rq_lsu_st_base[IMM_W-1:0]} + {1'b0, rq_lsu_st_imm};
-  wire rq_st_a_low_carry = rq_st_a_low_sum[IMM_W];
+  // A: effective address and checks
+  wire [XLEN-1:0] rq_st_a_ea;
+  wire rq_st_a_misalign;
+  wire rq_st_a_fault;
 
-  wire [MID_W-1:0] rq_st_a_mid = rq_lsu_st_base[PADDR_W-1:IMM_W];
-  (* keep *) wire [MID_W-1:0] rq_st_a_mid_inc = rq_st_a_mid + 1'b1;
-  (* keep *) wire [MID_W-1:0] rq_st_a_mid_dec = rq_st_a_mid - 1'b1;
-  (* keep *) wire rq_st_a_mid_all = &rq_st_a_mid;
-  (* keep *) wire rq_st_a_mid_any = |rq_st_a_mid;
-  wire rq_st_a_mid_carry = rq_st_a_imm_neg ? rq_st_a_low_carry | rq_st_a_mid_any
-                                           : rq_st_a_low_carry & rq_st_a_mid_all;
-  wire [MID_W-1:0] rq_st_a_mid_sum = (rq_st_a_imm_neg == rq_st_a_low_carry) ? rq_st_a_mid
-                                   : rq_st_a_low_carry ? rq_st_a_mid_inc
-                                   : rq_st_a_mid_dec;
+  rq_lsu_agu #(
+      .PADDR_W(PADDR_W)
+  ) u_agu (
+      .rq_agu_base(rq_lsu_st_base),
+      .rq_agu_imm(rq_lsu_st_imm),
+      .rq_agu_size(rq_lsu_st_size),
+      .rq_agu_sum(rq_st_a_ea),
+      .rq_agu_misalign(rq_st_a_misalign),
+      .rq_agu_fault(rq_st_a_fault)
+  );
 
-  wire [HIGH_W-1:0] rq_st_a_high = rq_lsu_st_base[XLEN-1:PADDR_W];
-  (* keep *) wire [HIGH_W-1:0] rq_st_a_high_inc = rq_st_a_high + 1'b1;
-  (* keep *) wire [HIGH_W-1:0] rq_st_a_high_dec = rq_st_a_high - 1'b1;
-  wire [HIGH_W-1:0] rq_st_a_high_sum = (rq_st_a_imm_neg == rq_st_a_mid_carry) ? rq_st_a_high
-                                     : rq_st_a_mid_carry ? rq_st_a_high_inc
-                                     : rq_st_a_high_dec;
-
-  wire [XLEN-1:0] rq_st_a_ea = {rq_st_a_high_sum, rq_st_a_mid_sum, rq_st_a_low_sum[IMM_W-1:0]};
-  wire [OFF_W-1:0] rq_st_a_off = rq_st_a_low_sum[OFF_W-1:0];
+  wire [OFF_W-1:0] rq_st_a_off = rq_st_a_ea[OFF_W-1:0];
 
   // A: size decode
   // Data is replicated across the doubleword by size alone and the byte mask
   // then clears the lanes it does not cover, so no shifter waits for the add.
-  reg rq_st_a_misalign;
-  reg [BYTES-1:0] rq_st_a_size_bytes;
-  reg [XLEN-1:0] rq_st_a_repl;
+  reg  [BYTES-1:0] rq_st_a_size_bytes;
+  reg  [ XLEN-1:0] rq_st_a_repl;
 
   always @(*) begin
     case (rq_lsu_st_size)
       RQ_LSU_SIZE_B: begin
-        rq_st_a_misalign = 1'b0;
         rq_st_a_size_bytes = BYTES_B;
         rq_st_a_repl = {BYTES{rq_lsu_st_data[BYTE_W-1:0]}};
       end
       RQ_LSU_SIZE_H: begin
-        rq_st_a_misalign = rq_st_a_off[0];
         rq_st_a_size_bytes = BYTES_H;
         rq_st_a_repl = {(BYTES / 2) {rq_lsu_st_data[2*BYTE_W-1:0]}};
       end
       RQ_LSU_SIZE_W4: begin
-        rq_st_a_misalign = |rq_st_a_off[1:0];
         rq_st_a_size_bytes = BYTES_W;
         rq_st_a_repl = {(BYTES / 4) {rq_lsu_st_data[4*BYTE_W-1:0]}};
       end
       default: begin
-        rq_st_a_misalign = |rq_st_a_off;
         rq_st_a_size_bytes = BYTES_D;
         rq_st_a_repl = rq_lsu_st_data;
       end
@@ -213,15 +193,6 @@ module rq_lsu_st (
   end
 
   // A: exception
-  // The high part of the sum is zero when the high base bits are 0, all ones
-  // or 1, depending on the sign and the carry into bit PADDR_W, which only
-  // selects between two compares made from the base alone.
-  wire rq_st_a_high_zero = ~|rq_st_a_high;
-  wire rq_st_a_high_ones = &rq_st_a_high;
-  wire rq_st_a_high_one = rq_st_a_high == {{(HIGH_W - 1) {1'b0}}, 1'b1};
-  wire rq_st_a_fault_carry = rq_st_a_imm_neg ? ~rq_st_a_high_zero : ~rq_st_a_high_ones;
-  wire rq_st_a_fault_no_carry = rq_st_a_imm_neg ? ~rq_st_a_high_one : ~rq_st_a_high_zero;
-  wire rq_st_a_fault = rq_st_a_mid_carry ? rq_st_a_fault_carry : rq_st_a_fault_no_carry;
   wire [RQ_LSU_CAUSE_W-1:0] rq_st_a_cause = rq_st_a_misalign ? RQ_LSU_CAUSE_ST_MISALIGN :
       rq_st_a_fault ? RQ_LSU_CAUSE_ST_FAULT : RQ_LSU_CAUSE_NONE;
 
