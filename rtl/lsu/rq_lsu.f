@@ -1,4 +1,5 @@
 +incdir+rtl/lsu
+rtl/lsu/rq_lsu_slot.v
 rtl/lsu/rq_lsu_agu.v
 rtl/lsu/rq_lsu_lq.v
 rtl/lsu/rq_lsu_sq.v

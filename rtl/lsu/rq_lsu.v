@@ -93,6 +93,7 @@ module rq_lsu (
   localparam SQ_IDX_W = $clog2(SQ_ENTRIES);
   localparam LQ_PTR_W = LQ_IDX_W + 1;
   localparam SQ_PTR_W = SQ_IDX_W + 1;
+  localparam FQ_PTR_W = $clog2(FENCES) + 1;
   localparam DW_ADDR_W = PADDR_W - RQ_LSU_DW_OFF_W;
   localparam LINE_W = PADDR_W - RQ_LSU_LINE_OFF_W;
   localparam SLOTS = RQ_LSU_SLOTS;
@@ -299,6 +300,26 @@ module rq_lsu (
   assign rq_lsu_evt_stall_sq = rst_n & rq_lsu_alloc_valid[0] & ~rq_sq_alloc_ok;
   assign rq_lsu_evt_stall_fq = rst_n & rq_lsu_alloc_valid[0] & ~rq_drn_alloc_ok;
 
+  // allocation slot positions
+  wire [SLOTS*LQ_PTR_W-1:0] rq_slot_lq_ptr;
+  wire [SLOTS*SQ_PTR_W-1:0] rq_slot_sq_ptr;
+  wire [SLOTS*FQ_PTR_W-1:0] rq_slot_fence_rank;
+
+  rq_lsu_slot #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .FENCES(FENCES)
+  ) u_slot (
+      .rq_lsu_alloc_kind(rq_lsu_alloc_kind),
+      .rq_lq_tail(rq_lq_tail),
+      .rq_sq_tail(rq_sq_tail),
+      .rq_slot_lq_ptr(rq_slot_lq_ptr),
+      .rq_slot_sq_ptr(rq_slot_sq_ptr),
+      .rq_slot_fence_rank(rq_slot_fence_rank),
+      .rq_lsu_alloc_lq_idx(rq_lsu_alloc_lq_idx),
+      .rq_lsu_alloc_sq_idx(rq_lsu_alloc_sq_idx)
+  );
+
   rq_lsu_lq #(
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES),
@@ -315,12 +336,12 @@ module rq_lsu (
       .rq_lsu_alloc_kind(rq_lsu_alloc_kind),
       .rq_lsu_alloc_rob_id(rq_lsu_alloc_rob_id),
       .rq_lsu_alloc_mask(rq_lsu_alloc_mask),
-      .rq_lsu_alloc_lq_idx(rq_lsu_alloc_lq_idx),
+      .rq_slot_lq_ptr(rq_slot_lq_ptr),
+      .rq_slot_sq_ptr(rq_slot_sq_ptr),
       .rq_lsu_cmt_loads(rq_lsu_cmt_loads),
       .rq_lsu_ld_valid(rq_lsu_ld_valid),
       .rq_lsu_ld_tag(rq_lsu_ld_tag),
       .rq_lsu_ld_signed(rq_lsu_ld_signed),
-      .rq_sq_tail(rq_sq_tail),
       .rq_sq_drain_ptr(rq_sq_drain_ptr),
       .rq_lq_tail(rq_lq_tail),
       .rq_lq_head(rq_lq_head),
@@ -383,9 +404,9 @@ module rq_lsu (
       .rq_lsu_alloc_kind(rq_lsu_alloc_kind),
       .rq_lsu_alloc_rob_id(rq_lsu_alloc_rob_id),
       .rq_lsu_alloc_mask(rq_lsu_alloc_mask),
-      .rq_lsu_alloc_sq_idx(rq_lsu_alloc_sq_idx),
+      .rq_slot_sq_ptr(rq_slot_sq_ptr),
+      .rq_slot_lq_ptr(rq_slot_lq_ptr),
       .rq_lsu_cmt_stores(rq_lsu_cmt_stores),
-      .rq_lq_tail(rq_lq_tail),
       .rq_sq_tail(rq_sq_tail),
       .rq_sq_drain_ptr(rq_sq_drain_ptr),
       .rq_sq_alloc_ok(rq_sq_alloc_ok),
@@ -565,10 +586,11 @@ module rq_lsu (
       .rq_lsu_alloc_fence(rq_lsu_alloc_fence),
       .rq_lsu_alloc_rob_id(rq_lsu_alloc_rob_id),
       .rq_lsu_alloc_mask(rq_lsu_alloc_mask),
+      .rq_slot_lq_ptr(rq_slot_lq_ptr),
+      .rq_slot_sq_ptr(rq_slot_sq_ptr),
+      .rq_slot_fence_rank(rq_slot_fence_rank),
       .rq_lsu_cmt_loads(rq_lsu_cmt_loads),
-      .rq_lq_tail(rq_lq_tail),
       .rq_lq_head(rq_lq_head),
-      .rq_sq_tail(rq_sq_tail),
       .rq_sq_drain_ptr(rq_sq_drain_ptr),
       .rq_sq_head_valid(rq_sq_head_valid),
       .rq_sq_head_addr(rq_sq_head_addr),

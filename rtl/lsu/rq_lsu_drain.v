@@ -17,10 +17,11 @@ module rq_lsu_drain (
     rq_lsu_alloc_fence,
     rq_lsu_alloc_rob_id,
     rq_lsu_alloc_mask,
+    rq_slot_lq_ptr,
+    rq_slot_sq_ptr,
+    rq_slot_fence_rank,
     rq_lsu_cmt_loads,
-    rq_lq_tail,
     rq_lq_head,
-    rq_sq_tail,
     rq_sq_drain_ptr,
     rq_sq_head_valid,
     rq_sq_head_addr,
@@ -83,12 +84,13 @@ module rq_lsu_drain (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [SLOTS*ROB_ID_W-1:0] rq_lsu_alloc_rob_id;
   input wire [SLOTS*MASK_W-1:0] rq_lsu_alloc_mask;
+  input wire [SLOTS*LQ_PTR_W-1:0] rq_slot_lq_ptr;
+  input wire [SLOTS*SQ_PTR_W-1:0] rq_slot_sq_ptr;
+  input wire [SLOTS*FQ_PTR_W-1:0] rq_slot_fence_rank;
 
   // queue pointers
-  input wire [LQ_PTR_W-1:0] rq_lq_tail;
   input wire [RQ_LSU_CMT_W-1:0] rq_lsu_cmt_loads;
   input wire [LQ_PTR_W-1:0] rq_lq_head;
-  input wire [SQ_PTR_W-1:0] rq_sq_tail;
   input wire [SQ_PTR_W-1:0] rq_sq_drain_ptr;
 
   // store-queue head
@@ -155,44 +157,21 @@ module rq_lsu_drain (
       rq_drn_tag_hot;
 
   // allocation slots
-  // A slot's load bound and store bound are the registered tails plus the
-  // older slots of the same kind in the bundle. A slot that takes a fence
-  // entry writes the entry at the fence tail plus its rank, the number of
-  // older slots that take one.
+  // A fence slot takes the entry at the fence tail plus its rank, unless a
+  // flush or a mispredict of one of its branches drops it. Dropped slots are
+  // the youngest of the bundle, so the ranks of the others are unchanged.
   reg [SLOTS-1:0] rq_drn_slot_take;
-  reg [SLOTS*FQ_PTR_W-1:0] rq_drn_slot_rank;
-  reg [SLOTS*LQ_PTR_W-1:0] rq_drn_slot_lq_bound;
-  reg [SLOTS*SQ_PTR_W-1:0] rq_drn_slot_sq_bound;
-  reg [FQ_PTR_W-1:0] rq_drn_older_fences;
-  reg [LQ_PTR_W-1:0] rq_drn_older_loads;
-  reg [SQ_PTR_W-1:0] rq_drn_older_stores;
-  reg [RQ_LSU_KIND_W-1:0] rq_drn_slot_kind;
+  reg [FQ_PTR_W-1:0] rq_drn_alloc_count;
 
   always @(*) begin
-    rq_drn_older_fences = {FQ_PTR_W{1'b0}};
-    rq_drn_older_loads  = {LQ_PTR_W{1'b0}};
-    rq_drn_older_stores = {SQ_PTR_W{1'b0}};
+    rq_drn_alloc_count = {FQ_PTR_W{1'b0}};
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      rq_drn_slot_kind = rq_lsu_alloc_kind[slot*RQ_LSU_KIND_W+:RQ_LSU_KIND_W];
       rq_drn_slot_take[slot] = rq_lsu_alloc_valid[slot] &
-          (rq_drn_slot_kind == RQ_LSU_KIND_FENCE) & ~rq_lsu_flush &
-          ~(|(rq_lsu_alloc_mask[slot*MASK_W+:MASK_W] & rq_drn_kill_vec));
-      rq_drn_slot_rank[slot*FQ_PTR_W+:FQ_PTR_W] = rq_drn_older_fences;
-      rq_drn_slot_lq_bound[slot*LQ_PTR_W+:LQ_PTR_W] = rq_lq_tail + rq_drn_older_loads;
-      rq_drn_slot_sq_bound[slot*SQ_PTR_W+:SQ_PTR_W] = rq_sq_tail + rq_drn_older_stores;
-      rq_drn_older_fences = rq_drn_older_fences + {{(FQ_PTR_W - 1) {1'b0}}, rq_drn_slot_take[slot]};
-      rq_drn_older_loads = rq_drn_older_loads + {
-        {(LQ_PTR_W - 1) {1'b0}},
-        rq_lsu_alloc_valid[slot] & (rq_drn_slot_kind == RQ_LSU_KIND_LOAD)
-      };
-      rq_drn_older_stores = rq_drn_older_stores + {
-        {(SQ_PTR_W - 1) {1'b0}},
-        rq_lsu_alloc_valid[slot] & (rq_drn_slot_kind == RQ_LSU_KIND_STORE)
-      };
+          (rq_lsu_alloc_kind[slot*RQ_LSU_KIND_W+:RQ_LSU_KIND_W] == RQ_LSU_KIND_FENCE) &
+          ~rq_lsu_flush & ~(|(rq_lsu_alloc_mask[slot*MASK_W+:MASK_W] & rq_drn_kill_vec));
+      rq_drn_alloc_count = rq_drn_alloc_count + {{(FQ_PTR_W - 1) {1'b0}}, rq_drn_slot_take[slot]};
     end
   end
-
-  wire [FQ_PTR_W-1:0] rq_drn_alloc_count = rq_drn_older_fences;
 
   // entry writes
   // Each entry compares the slot ranks with its own distance from the
@@ -221,17 +200,15 @@ module rq_lsu_drain (
       rq_drn_wr_sq_bound[entry*SQ_PTR_W+:SQ_PTR_W] = {SQ_PTR_W{1'b0}};
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         if (rq_drn_slot_take[slot] &&
-            rq_drn_slot_rank[slot*FQ_PTR_W+:FQ_IDX_W] == rq_drn_entry_dist) begin
+            rq_slot_fence_rank[slot*FQ_PTR_W+:FQ_IDX_W] == rq_drn_entry_dist) begin
           rq_drn_fq_write[entry] = 1'b1;
           rq_drn_wr_pr[entry] = rq_lsu_alloc_fence[slot*RQ_LSU_FENCE_W+RQ_LSU_FENCE_PR];
           rq_drn_wr_pw[entry] = rq_lsu_alloc_fence[slot*RQ_LSU_FENCE_W+RQ_LSU_FENCE_PW];
           rq_drn_wr_sr[entry] = rq_lsu_alloc_fence[slot*RQ_LSU_FENCE_W+RQ_LSU_FENCE_SR];
           rq_drn_wr_rob_id[entry*ROB_ID_W+:ROB_ID_W] = rq_lsu_alloc_rob_id[slot*ROB_ID_W+:ROB_ID_W];
           rq_drn_wr_mask[entry*MASK_W+:MASK_W] = rq_lsu_alloc_mask[slot*MASK_W+:MASK_W];
-          rq_drn_wr_lq_bound[entry*LQ_PTR_W+:LQ_PTR_W] =
-              rq_drn_slot_lq_bound[slot*LQ_PTR_W+:LQ_PTR_W];
-          rq_drn_wr_sq_bound[entry*SQ_PTR_W+:SQ_PTR_W] =
-              rq_drn_slot_sq_bound[slot*SQ_PTR_W+:SQ_PTR_W];
+          rq_drn_wr_lq_bound[entry*LQ_PTR_W+:LQ_PTR_W] = rq_slot_lq_ptr[slot*LQ_PTR_W+:LQ_PTR_W];
+          rq_drn_wr_sq_bound[entry*SQ_PTR_W+:SQ_PTR_W] = rq_slot_sq_ptr[slot*SQ_PTR_W+:SQ_PTR_W];
         end
       end
     end
@@ -358,7 +335,7 @@ module rq_lsu_drain (
       if (!rq_drn_new_sr && rq_drn_slot_take[slot] &&
           rq_lsu_alloc_fence[slot*RQ_LSU_FENCE_W+RQ_LSU_FENCE_SR]) begin
         rq_drn_new_sr = 1'b1;
-        rq_drn_new_sr_bound = rq_drn_slot_lq_bound[slot*LQ_PTR_W+:LQ_PTR_W];
+        rq_drn_new_sr_bound = rq_slot_lq_ptr[slot*LQ_PTR_W+:LQ_PTR_W];
       end
     end
   end

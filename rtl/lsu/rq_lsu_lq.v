@@ -15,9 +15,9 @@ module rq_lsu_lq (
     rq_lsu_alloc_kind,
     rq_lsu_alloc_rob_id,
     rq_lsu_alloc_mask,
-    rq_lsu_alloc_lq_idx,
+    rq_slot_lq_ptr,
+    rq_slot_sq_ptr,
     rq_lsu_cmt_loads,
-    rq_sq_tail,
     rq_sq_drain_ptr,
     rq_lq_tail,
     rq_lq_head,
@@ -110,9 +110,9 @@ module rq_lsu_lq (
   input wire [SLOTS*RQ_LSU_KIND_W-1:0] rq_lsu_alloc_kind;
   input wire [SLOTS*ROB_ID_W-1:0] rq_lsu_alloc_rob_id;
   input wire [SLOTS*MASK_W-1:0] rq_lsu_alloc_mask;
-  output wire [SLOTS*LQ_IDX_W-1:0] rq_lsu_alloc_lq_idx;
+  input wire [SLOTS*LQ_PTR_W-1:0] rq_slot_lq_ptr;
+  input wire [SLOTS*SQ_PTR_W-1:0] rq_slot_sq_ptr;
   input wire [RQ_LSU_CMT_W-1:0] rq_lsu_cmt_loads;
-  input wire [SQ_PTR_W-1:0] rq_sq_tail;
   input wire [SQ_PTR_W-1:0] rq_sq_drain_ptr;
   output wire [LQ_PTR_W-1:0] rq_lq_tail;
   output wire [LQ_PTR_W-1:0] rq_lq_head;
@@ -267,42 +267,20 @@ module rq_lsu_lq (
   end
 
   // allocation slots
+  // A load slot takes its entry at its pointer from the slot positions,
+  // unless a flush or a mispredict of one of its branches drops it.
   reg [SLOTS-1:0] rq_lq_slot_take;
-  reg [SLOTS*LQ_PTR_W-1:0] rq_lq_slot_ptr;
-  reg [SLOTS*SQ_PTR_W-1:0] rq_lq_slot_sb;
-  reg [LQ_PTR_W-1:0] rq_lq_older_loads;
-  reg [SQ_PTR_W-1:0] rq_lq_older_stores;
   reg [LQ_PTR_W-1:0] rq_lq_alloc_count;
-  reg [RQ_LSU_KIND_W-1:0] rq_lq_slot_kind;
-  reg rq_lq_slot_load;
 
   always @(*) begin
-    rq_lq_older_loads  = {LQ_PTR_W{1'b0}};
-    rq_lq_older_stores = {SQ_PTR_W{1'b0}};
-    rq_lq_alloc_count  = {LQ_PTR_W{1'b0}};
+    rq_lq_alloc_count = {LQ_PTR_W{1'b0}};
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      rq_lq_slot_kind = rq_lsu_alloc_kind[slot*RQ_LSU_KIND_W+:RQ_LSU_KIND_W];
-      rq_lq_slot_load = rq_lsu_alloc_valid[slot] & (rq_lq_slot_kind == RQ_LSU_KIND_LOAD);
-      rq_lq_slot_take[slot] = rq_lq_slot_load & ~rq_lsu_flush &
-          ~(|(rq_lsu_alloc_mask[slot*MASK_W+:MASK_W] & rq_lq_kill_vec));
-      rq_lq_slot_ptr[slot*LQ_PTR_W+:LQ_PTR_W] = rq_lq_tail_q + rq_lq_older_loads;
-      rq_lq_slot_sb[slot*SQ_PTR_W+:SQ_PTR_W] = rq_sq_tail + rq_lq_older_stores;
-      rq_lq_older_loads = rq_lq_older_loads + {{(LQ_PTR_W - 1) {1'b0}}, rq_lq_slot_kind == RQ_LSU_KIND_LOAD};
-      rq_lq_older_stores = rq_lq_older_stores + {
-        {(SQ_PTR_W - 1) {1'b0}},
-        rq_lq_slot_kind == RQ_LSU_KIND_STORE
-      };
+      rq_lq_slot_take[slot] = rq_lsu_alloc_valid[slot] &
+          (rq_lsu_alloc_kind[slot*RQ_LSU_KIND_W+:RQ_LSU_KIND_W] == RQ_LSU_KIND_LOAD) &
+          ~rq_lsu_flush & ~(|(rq_lsu_alloc_mask[slot*MASK_W+:MASK_W] & rq_lq_kill_vec));
       rq_lq_alloc_count = rq_lq_alloc_count + {{(LQ_PTR_W - 1) {1'b0}}, rq_lq_slot_take[slot]};
     end
   end
-
-  genvar gslot;
-  generate
-    for (gslot = 0; gslot < SLOTS; gslot = gslot + 1) begin : g_slot
-      assign rq_lsu_alloc_lq_idx[gslot*LQ_IDX_W+:LQ_IDX_W] =
-          rq_lq_slot_ptr[gslot*LQ_PTR_W+:LQ_IDX_W];
-    end
-  endgenerate
 
   // entry writes from allocation
   reg [LQ_ENTRIES-1:0] rq_lq_alloc_write;
@@ -318,12 +296,12 @@ module rq_lsu_lq (
       rq_lq_alloc_sb[entry*SQ_PTR_W+:SQ_PTR_W] = {SQ_PTR_W{1'b0}};
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         if (rq_lq_slot_take[slot] &&
-            rq_lq_slot_ptr[slot*LQ_PTR_W+:LQ_IDX_W] == entry[LQ_IDX_W-1:0]) begin
+            rq_slot_lq_ptr[slot*LQ_PTR_W+:LQ_IDX_W] == entry[LQ_IDX_W-1:0]) begin
           rq_lq_alloc_write[entry] = 1'b1;
           rq_lq_alloc_rob_id[entry*ROB_ID_W+:ROB_ID_W] =
               rq_lsu_alloc_rob_id[slot*ROB_ID_W+:ROB_ID_W];
           rq_lq_alloc_mask[entry*MASK_W+:MASK_W] = rq_lsu_alloc_mask[slot*MASK_W+:MASK_W];
-          rq_lq_alloc_sb[entry*SQ_PTR_W+:SQ_PTR_W] = rq_lq_slot_sb[slot*SQ_PTR_W+:SQ_PTR_W];
+          rq_lq_alloc_sb[entry*SQ_PTR_W+:SQ_PTR_W] = rq_slot_sq_ptr[slot*SQ_PTR_W+:SQ_PTR_W];
         end
       end
     end

@@ -15,9 +15,9 @@ module rq_lsu_sq (
     rq_lsu_alloc_kind,
     rq_lsu_alloc_rob_id,
     rq_lsu_alloc_mask,
-    rq_lsu_alloc_sq_idx,
+    rq_slot_sq_ptr,
+    rq_slot_lq_ptr,
     rq_lsu_cmt_stores,
-    rq_lq_tail,
     rq_sq_tail,
     rq_sq_drain_ptr,
     rq_sq_alloc_ok,
@@ -75,11 +75,11 @@ module rq_lsu_sq (
   input wire [SLOTS*RQ_LSU_KIND_W-1:0] rq_lsu_alloc_kind;
   input wire [SLOTS*ROB_ID_W-1:0] rq_lsu_alloc_rob_id;
   input wire [SLOTS*MASK_W-1:0] rq_lsu_alloc_mask;
-  output wire [SLOTS*SQ_IDX_W-1:0] rq_lsu_alloc_sq_idx;
+  input wire [SLOTS*SQ_PTR_W-1:0] rq_slot_sq_ptr;
+  input wire [SLOTS*LQ_PTR_W-1:0] rq_slot_lq_ptr;
 
   // commit and pointers
   input wire [RQ_LSU_CMT_W-1:0] rq_lsu_cmt_stores;
-  input wire [LQ_PTR_W-1:0] rq_lq_tail;
   output wire [SQ_PTR_W-1:0] rq_sq_tail;
   output wire [SQ_PTR_W-1:0] rq_sq_drain_ptr;
   output wire rq_sq_alloc_ok;
@@ -170,44 +170,22 @@ module rq_lsu_sq (
       rq_sq_tag_hot;
 
   // allocation slots
-  // Valid slots are contiguous from slot 0, so the older slots of a valid slot
-  // are all valid and their kinds alone give its index. The index outputs are
-  // then right even in a cycle in which the bundle is not taken.
+  // A store slot takes its entry at its pointer from the slot positions,
+  // unless a flush or a mispredict of one of its branches drops it.
   reg [SLOTS-1:0] rq_sq_slot_store;
   reg [SLOTS-1:0] rq_sq_slot_take;
-  reg [SLOTS*SQ_PTR_W-1:0] rq_sq_slot_ptr;
-  reg [SLOTS*LQ_PTR_W-1:0] rq_sq_slot_lb;
-  reg [SQ_PTR_W-1:0] rq_sq_older_stores;
-  reg [LQ_PTR_W-1:0] rq_sq_older_loads;
   reg [SQ_PTR_W-1:0] rq_sq_alloc_count;
-  reg [RQ_LSU_KIND_W-1:0] rq_sq_slot_kind;
 
   always @(*) begin
-    rq_sq_older_stores = {SQ_PTR_W{1'b0}};
-    rq_sq_older_loads  = {LQ_PTR_W{1'b0}};
-    rq_sq_alloc_count  = {SQ_PTR_W{1'b0}};
+    rq_sq_alloc_count = {SQ_PTR_W{1'b0}};
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      rq_sq_slot_kind = rq_lsu_alloc_kind[slot*RQ_LSU_KIND_W+:RQ_LSU_KIND_W];
-      rq_sq_slot_store[slot] = rq_lsu_alloc_valid[slot] & (rq_sq_slot_kind == RQ_LSU_KIND_STORE);
+      rq_sq_slot_store[slot] = rq_lsu_alloc_valid[slot] &
+          (rq_lsu_alloc_kind[slot*RQ_LSU_KIND_W+:RQ_LSU_KIND_W] == RQ_LSU_KIND_STORE);
       rq_sq_slot_take[slot] = rq_sq_slot_store[slot] & ~rq_lsu_flush &
           ~(|(rq_lsu_alloc_mask[slot*MASK_W+:MASK_W] & rq_sq_kill_vec));
-      rq_sq_slot_ptr[slot*SQ_PTR_W+:SQ_PTR_W] = rq_sq_tail_q + rq_sq_older_stores;
-      rq_sq_slot_lb[slot*LQ_PTR_W+:LQ_PTR_W] = rq_lq_tail + rq_sq_older_loads;
-      rq_sq_older_stores = rq_sq_older_stores +
-          {{(SQ_PTR_W - 1) {1'b0}}, rq_sq_slot_kind == RQ_LSU_KIND_STORE};
-      rq_sq_older_loads = rq_sq_older_loads +
-          {{(LQ_PTR_W - 1) {1'b0}}, rq_sq_slot_kind == RQ_LSU_KIND_LOAD};
       rq_sq_alloc_count = rq_sq_alloc_count + {{(SQ_PTR_W - 1) {1'b0}}, rq_sq_slot_take[slot]};
     end
   end
-
-  genvar out_slot;
-  generate
-    for (out_slot = 0; out_slot < SLOTS; out_slot = out_slot + 1) begin : g_idx
-      assign rq_lsu_alloc_sq_idx[out_slot*SQ_IDX_W+:SQ_IDX_W] =
-          rq_sq_slot_ptr[out_slot*SQ_PTR_W+:SQ_IDX_W];
-    end
-  endgenerate
 
   // allocation writes
   // Every store slot writes its entry, even one that a mispredict or flush
@@ -227,12 +205,12 @@ module rq_lsu_sq (
       rq_sq_alloc_lb[entry*LQ_PTR_W+:LQ_PTR_W] = {LQ_PTR_W{1'b0}};
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         if (rq_sq_slot_store[slot] &&
-            rq_sq_slot_ptr[slot*SQ_PTR_W+:SQ_IDX_W] == entry[SQ_IDX_W-1:0]) begin
+            rq_slot_sq_ptr[slot*SQ_PTR_W+:SQ_IDX_W] == entry[SQ_IDX_W-1:0]) begin
           rq_sq_alloc_hit[entry] = 1'b1;
           rq_sq_alloc_mask[entry*MASK_W+:MASK_W] = rq_lsu_alloc_mask[slot*MASK_W+:MASK_W];
           rq_sq_alloc_rob_id[entry*ROB_ID_W+:ROB_ID_W] =
               rq_lsu_alloc_rob_id[slot*ROB_ID_W+:ROB_ID_W];
-          rq_sq_alloc_lb[entry*LQ_PTR_W+:LQ_PTR_W] = rq_sq_slot_lb[slot*LQ_PTR_W+:LQ_PTR_W];
+          rq_sq_alloc_lb[entry*LQ_PTR_W+:LQ_PTR_W] = rq_slot_lq_ptr[slot*LQ_PTR_W+:LQ_PTR_W];
         end
       end
     end
