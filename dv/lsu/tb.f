@@ -8,3 +8,4 @@ dv/lsu/tb/rq_lsu_tb_cache.sv
 dv/lsu/tb/rq_lsu_tb_remote.sv
 dv/lsu/tb/tb_lsu.sv
 dv/lsu/tb/rq_lsu_ref.sv
+dv/lsu/cov/rq_lsu_cover_points.sv

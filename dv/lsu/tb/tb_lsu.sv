@@ -357,6 +357,7 @@ module tb_lsu;
       .rq_tb_rw_data(rq_tb_rw_data)
   );
 
+  rq_lsu_cover_points u_cover_points (.*);
   always #5 clk = ~clk;
 
   string test_name;
