@@ -3,3 +3,4 @@ dv/lsu/checkers/rq_lsu_st_chk.sv
 dv/lsu/checkers/rq_lsu_drain_chk.sv
 dv/lsu/checkers/rq_lsu_sq_chk.sv
 dv/lsu/checkers/rq_lsu_lq_chk.sv
+formal/rq_lsu_fwd_chk.sv formal/lsu_fwd_bind.sv
