@@ -351,7 +351,7 @@ module rq_lsu_cover_points (
       now[P_TWO_FENCES_CLEAR] = u_ref.fence_due >= 0 && u_ref.fq.size() >= 2 && u_ref.fq[0] == u_ref.fence_due &&
                                 fence_free(u_ref.fq[1]);
       now[P_FENCE_LAST_OLDER] = head_blocked_1 && head_fence_1 >= 0 && u_ref.fence_due == head_fence_1;
-      now[P_FENCE_KILL_DONE] = fence_done >= 0 && dies(u_ref.fences[fence_done].mask);
+      now[P_FENCE_KILL_DONE] = fence_live(u_ref.fence_due) && dies(u_ref.fences[u_ref.fence_due].mask);
       now[P_FENCE_DONE_ALLOC] = alloc_take && rq_lsu_fn_cmp_valid;
 
       // retries and reports

@@ -536,6 +536,7 @@ module tb_lsu;
   `include "rq_lsu_tb_ctrl.svh"
   `include "rq_lsu_tb_model.svh"
   `include "rq_lsu_tb_addr.svh"
+  `include "rq_lsu_tb_meet.svh"
 
   // the first reset asserts before the first clock edge
   initial begin
@@ -554,6 +555,7 @@ module tb_lsu;
         if (!known) ctrl_test(test_name, known);
         if (!known) model_test(test_name, known);
         if (!known) addr_test(test_name, known);
+        if (!known) meet_test(test_name, known);
         if (!known) fail({"unknown test ", test_name});
       end
     endcase
