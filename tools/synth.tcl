@@ -60,9 +60,14 @@ if {$have_loop} {
     -to [get_cells $loop_from] > $out_dir/loop_path.rpt
 }
 
-# Named paths, each as name, start cells, through cells and end cells
+# Named paths, each as name, start cells or input ports, through cells and
+# end cells
 foreach {name from through to} $paths {
-  report_checks -from [get_cells $from] -through [get_cells $through] \
+  set starts [get_cells -quiet $from]
+  if {[llength $starts] == 0} {
+    set starts [get_ports $from]
+  }
+  report_checks -from $starts -through [get_cells $through] \
     -to [get_cells $to] > $out_dir/path_$name.rpt
 }
 
