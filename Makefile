@@ -202,7 +202,9 @@ elab:
 LSU_SEARCH_PATHS := \
 	load_search u_ld/* u_fwd/* u_ld/* \
 	store_search u_st/* u_lq/* u_lq/* \
-	load_order u_ld/* u_lq/* u_lq/*
+	load_order u_ld/* u_lq/* u_lq/* \
+	load_address rq_lsu_ld_base* u_ld/* u_ld/* \
+	store_address rq_lsu_st_base* u_st/* u_sq/*
 
 synth:
 	@mkdir -p $(SYNTH_DIR)
