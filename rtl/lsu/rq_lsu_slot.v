@@ -28,6 +28,7 @@ module rq_lsu_slot (
   localparam SQ_PTR_W = SQ_IDX_W + 1;
   localparam FQ_PTR_W = $clog2(FENCES) + 1;
   localparam SLOTS = RQ_LSU_SLOTS;
+  localparam COUNT_W = $clog2(SLOTS) + 1;
 
   input wire [SLOTS*RQ_LSU_KIND_W-1:0] rq_lsu_alloc_kind;
   input wire [LQ_PTR_W-1:0] rq_lq_tail;
@@ -39,28 +40,45 @@ module rq_lsu_slot (
   output wire [SLOTS*SQ_IDX_W-1:0] rq_lsu_alloc_sq_idx;
 
   integer slot;
+  integer count;
+
+  // tails plus every possible count
+  // The kinds arrive late in the cycle, so the adds are made from the
+  // registered tails alone and the counts only select among them. That keeps
+  // a carry chain off the path from the kinds to the queues' entry writes.
+  reg [SLOTS*LQ_PTR_W-1:0] rq_slot_lq_plus;
+  reg [SLOTS*SQ_PTR_W-1:0] rq_slot_sq_plus;
+
+  always @(*) begin
+    for (count = 0; count < SLOTS; count = count + 1) begin
+      rq_slot_lq_plus[count*LQ_PTR_W+:LQ_PTR_W] = rq_lq_tail + count[LQ_PTR_W-1:0];
+      rq_slot_sq_plus[count*SQ_PTR_W+:SQ_PTR_W] = rq_sq_tail + count[SQ_PTR_W-1:0];
+    end
+  end
 
   // older slots by kind
   // Valid slots are contiguous from slot 0, so every older slot of a valid
   // slot is valid and the kinds alone count it.
-  reg [LQ_PTR_W-1:0] rq_slot_older_loads;
-  reg [SQ_PTR_W-1:0] rq_slot_older_stores;
+  reg [COUNT_W-1:0] rq_slot_older_loads;
+  reg [COUNT_W-1:0] rq_slot_older_stores;
   reg [FQ_PTR_W-1:0] rq_slot_older_fences;
   reg [RQ_LSU_KIND_W-1:0] rq_slot_kind;
 
   always @(*) begin
-    rq_slot_older_loads  = {LQ_PTR_W{1'b0}};
-    rq_slot_older_stores = {SQ_PTR_W{1'b0}};
+    rq_slot_older_loads  = {COUNT_W{1'b0}};
+    rq_slot_older_stores = {COUNT_W{1'b0}};
     rq_slot_older_fences = {FQ_PTR_W{1'b0}};
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       rq_slot_kind = rq_lsu_alloc_kind[slot*RQ_LSU_KIND_W+:RQ_LSU_KIND_W];
-      rq_slot_lq_ptr[slot*LQ_PTR_W+:LQ_PTR_W] = rq_lq_tail + rq_slot_older_loads;
-      rq_slot_sq_ptr[slot*SQ_PTR_W+:SQ_PTR_W] = rq_sq_tail + rq_slot_older_stores;
+      rq_slot_lq_ptr[slot*LQ_PTR_W+:LQ_PTR_W] =
+          rq_slot_lq_plus[rq_slot_older_loads*LQ_PTR_W+:LQ_PTR_W];
+      rq_slot_sq_ptr[slot*SQ_PTR_W+:SQ_PTR_W] =
+          rq_slot_sq_plus[rq_slot_older_stores*SQ_PTR_W+:SQ_PTR_W];
       rq_slot_fence_rank[slot*FQ_PTR_W+:FQ_PTR_W] = rq_slot_older_fences;
       rq_slot_older_loads = rq_slot_older_loads +
-          {{(LQ_PTR_W - 1) {1'b0}}, rq_slot_kind == RQ_LSU_KIND_LOAD};
+          {{(COUNT_W - 1) {1'b0}}, rq_slot_kind == RQ_LSU_KIND_LOAD};
       rq_slot_older_stores = rq_slot_older_stores +
-          {{(SQ_PTR_W - 1) {1'b0}}, rq_slot_kind == RQ_LSU_KIND_STORE};
+          {{(COUNT_W - 1) {1'b0}}, rq_slot_kind == RQ_LSU_KIND_STORE};
       rq_slot_older_fences = rq_slot_older_fences +
           {{(FQ_PTR_W - 1) {1'b0}}, rq_slot_kind == RQ_LSU_KIND_FENCE};
     end
