@@ -45,7 +45,9 @@ UNIT_TOP_fwd := tb_fwd
 UNIT_DUT_fwd := rq_lsu_fwd
 
 # synthesis settings for the ASAP7 slow corner
-SYNTH_DIR = build/synth/$(if $(filter lsu,$(BLOCK)),lsu,$(BUILD))
+SYNTH_BUILD = $(if $(filter lsu,$(BLOCK)),lsu,$(BUILD))
+SYNTH_SOURCES = $(if $(filter lsu,$(BLOCK)),rtl/lsu/*,rtl/*.v rtl/*.vh rtl/$(BUILD)/*)
+SYNTH_DIR = build/synth/$(SYNTH_BUILD)
 SYNTH_SDC := syn/rq_top.sdc
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
@@ -217,27 +219,30 @@ endif
 # Gate-level runs of the build's netlist on the kit's cell models. Every
 # register starts at X, and the register-state invariant is left out because a
 # netlist has none of the internal names it reads. A netlist newer than the RTL
-# is reused.
-GLS_DIR := build/gls
-GLS_NETLIST = $(SYNTH_DIR)/$(TOP).v
+# is reused. BLOCK=lsu runs the load-store unit's full-size netlist under
+# tb_lsu in build/gls-lsu.
+GLS_DIR := $(if $(filter lsu,$(BLOCK)),build/gls-lsu,build/gls)
+GLS_NETLIST = $(SYNTH_DIR)/$(call RTL_TOP,$(BLOCK)).v
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GLS_TESTS = $(or $(TEST),chain reset_mid)
-GLS_RUNS = $(foreach test,$(GLS_TESTS),$(BUILD).$(test).$(SEED))
-GLS_FILES = $(SIM_NETLIST_OPTS) $(call sim_define,RQ_GATE_LEVEL) build/synth/$(1)/$(TOP).v \
+GLS_TESTS = $(or $(TEST),$(if $(filter lsu,$(BLOCK)),hit,chain) reset_mid)
+GLS_RUNS = $(foreach test,$(GLS_TESTS),$(SYNTH_BUILD).$(test).$(SEED))
+GLS_TB_LIST := $(if $(filter lsu,$(BLOCK)),dv/lsu/tb.f,dv/tb.f)
+GLS_FILES = $(SIM_NETLIST_OPTS) $(call sim_define,RQ_GATE_LEVEL) build/synth/$(1)/$(call RTL_TOP,$(1)).v \
 	$(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(GLS_CELL_DIR)/empty.v -f $(GLS_DIR)/tb.f
 
-$(GLS_NETLIST): $(call RTL_LIST,$(BUILD)) $(wildcard rtl/*.v rtl/*.vh rtl/$(BUILD)/*) $(SYNTH_SDC)
+$(GLS_NETLIST): $(call RTL_LIST,$(SYNTH_BUILD)) $(wildcard $(SYNTH_SOURCES)) $(SYNTH_SDC)
 	@$(MAKE) --no-print-directory synth BUILD=$(BUILD)
 
-# the testbench without the checkers bound into the RTL units
-$(GLS_DIR)/tb.f: dv/tb.f
+# The testbench without the checkers bound into the RTL units. The
+# load-store unit's reference model reads the RTL's include folders too.
+$(GLS_DIR)/tb.f: $(GLS_TB_LIST)
 	@mkdir -p $(GLS_DIR)
-	@sed '/checkers\.f/d' dv/tb.f > $@
+	@{ $(if $(filter lsu,$(BLOCK)),grep '^+incdir+' $(call RTL_LIST,lsu);) sed '/checkers\.f/d' $(GLS_TB_LIST); } > $@
 
 $(GLS_DIR)/%.result: TEST_DIR := $(GLS_DIR)
 $(GLS_DIR)/%.result: $(GLS_DIR)/tb.f FORCE
 	$(eval fields := $(subst ., ,$*))
-	$(call run_sim,$*,$(word 2,$(fields)),$(call GLS_FILES,$(word 1,$(fields))),tb,$(word 3,$(fields)),,+TEST=$(word 2,$(fields)),)
+	$(call run_sim,$*,$(word 2,$(fields)),$(call GLS_FILES,$(word 1,$(fields))),$(call TB_TOP,$(word 1,$(fields))),$(word 3,$(fields)),,+TEST=$(word 2,$(fields)),)
 
 gls: TEST_DIR := $(GLS_DIR)
 gls: $(GLS_NETLIST)
@@ -250,14 +255,18 @@ gls: $(GLS_NETLIST)
 # PNR_BLOCKS is in order of run time. rq_iq and rq_sel are laid out together
 # in the rq_iqsel wrapper, and PNR_PARAMS_<block> or PNR_PARAMS sets
 # parameters (NUM_ENTRIES=32 shrinks the pair).
+# BLOCK=lsu lays out the load-store unit whole, as rq_lsu in build/pnr/lsu.
+# Its load queue is cut to 8 entries, because with 16 and 16 the layout came
+# to just over 40,000 cells.
 PNR_BLOCK ?=
-PNR_BLOCKS ?= $(if $(PNR_BLOCK),$(PNR_BLOCK),rq_bsy rq_rpl rq_stq rq_ren rq_fl rq_iqsel)
+PNR_BLOCKS ?= $(or $(PNR_BLOCK),$(if $(filter lsu,$(BLOCK)),rq_lsu,rq_bsy rq_rpl rq_stq rq_ren rq_fl rq_iqsel))
 PNR_PARAMS ?=
 PNR_SPLIT_PARAMS = $(if $(filter split,$(BUILD)),SPLIT=1)
 PNR_PARAMS_rq_stq ?= $(PNR_SPLIT_PARAMS)
 PNR_PARAMS_rq_iqsel ?= $(PNR_SPLIT_PARAMS)
-PNR_WORK = $(PNR_DIR)/$(BUILD)/$*
-PNR_SUMMARIES = $(foreach block,$(PNR_BLOCKS),$(PNR_DIR)/$(BUILD)/$(block)/layout.txt)
+PNR_PARAMS_rq_lsu ?= LQ_ENTRIES=8 SQ_ENTRIES=16 FENCES=8
+PNR_WORK = $(PNR_DIR)/$(SYNTH_BUILD)/$*
+PNR_SUMMARIES = $(foreach block,$(PNR_BLOCKS),$(PNR_DIR)/$(SYNTH_BUILD)/$(block)/layout.txt)
 
 pnr:
 	@rm -f $(PNR_SUMMARIES)
@@ -278,8 +287,8 @@ pnr-%:
 	@rm -rf $(PNR_WORK)
 	@mkdir -p $(PNR_WORK)
 	@date +%s > $(PNR_WORK)/start_time
-	@cp $(call RTL_LIST,$(BUILD)) $(PNR_WORK)/files.f
-	@sha256sum rtl/*.v rtl/*.vh rtl/$(BUILD)/* $(SYNTH_SDC) syn/config.mk syn/*.tcl tools/* > $(PNR_WORK)/inputs.sha256
+	@cp $(call RTL_LIST,$(SYNTH_BUILD)) $(PNR_WORK)/files.f
+	@sha256sum $(SYNTH_SOURCES) $(SYNTH_SDC) syn/config.mk syn/*.tcl tools/* > $(PNR_WORK)/inputs.sha256
 	$(call synth_cmd,$(PNR_WORK)/files.f,$*,$(SYNTH_SDC),$(PNR_WORK),,,,$(or $(PNR_PARAMS),$(PNR_PARAMS_$*)),$(abspath $(PNR_WORK)/stages))
 	$(call pnr_cmd,syn/config.mk,$(PNR_WORK),DESIGN_NAME=$* SYNTH_NETLIST_FILES=$(abspath $(PNR_WORK)/$*.v)) \
 		> $(PNR_WORK)/flow.log 2>&1 || { tail -n 20 $(PNR_WORK)/flow.log; exit 1; }
@@ -297,7 +306,7 @@ pnr-%:
 # Equivalence of each routed netlist with its RTL, run in the block's equiv/
 # folder against the stages of the same synthesis run
 EQUIV_WALL ?= 900
-EQUIV_RESULTS = $(foreach block,$(PNR_BLOCKS),$(PNR_DIR)/$(BUILD)/$(block)/equiv/result)
+EQUIV_RESULTS = $(foreach block,$(PNR_BLOCKS),$(PNR_DIR)/$(SYNTH_BUILD)/$(block)/equiv/result)
 
 equiv:
 	@rm -f $(EQUIV_RESULTS)
