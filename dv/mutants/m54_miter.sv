@@ -51,6 +51,10 @@ module rq_m54_miter (
   generate
     for (side = 0; side < 2; side = side + 1) begin : g_side
       wire [19:0] rq_lsu_alloc_lq_idx;
+      wire [23:0] rq_slot_lq_ptr;
+      wire [23:0] rq_slot_sq_ptr;
+      wire [15:0] rq_slot_fence_rank;
+      wire [19:0] rq_lsu_alloc_sq_idx;
       wire [5:0] rq_lq_tail;
       wire [5:0] rq_lq_head;
       wire rq_lq_alloc_ok;
@@ -70,6 +74,9 @@ module rq_m54_miter (
       wire rq_lq_viol_ld;
       wire rq_lq_evt_retry;
       wire rq_lq_evt_fence_hold;
+
+      // slot positions from this side's load-queue tail
+      rq_lsu_slot u_slot (.*);
 
       if (side == 0) begin : g_dut
         rq_lsu_lq u_lq (.*);

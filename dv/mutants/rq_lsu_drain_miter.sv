@@ -27,6 +27,15 @@ module rq_lsu_drain_miter (
     input wire rq_lsu_dc_st_ready
 );
 
+  // slot positions, shared by both copies
+  wire [23:0] rq_slot_lq_ptr;
+  wire [23:0] rq_slot_sq_ptr;
+  wire [15:0] rq_slot_fence_rank;
+  wire [19:0] rq_lsu_alloc_lq_idx;
+  wire [19:0] rq_lsu_alloc_sq_idx;
+
+  rq_lsu_slot u_slot (.*);
+
   genvar side;
   generate
     for (side = 0; side < 2; side = side + 1) begin : g_side
