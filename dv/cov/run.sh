@@ -1,12 +1,10 @@
 #!/bin/bash
 # Line and branch coverage of the RTL under Verilator, with the test plan's cover points
 set -u
-out=build/cov
+block=${1:-iq}
 jobs=${JOBS:-$(nproc)}
 timeout_s=${RUN_TIMEOUT:-900}
-rm -rf $out/runs $out/merged.dat $out/summary.txt $out/misses.txt
-mkdir -p $out/runs
-verilator --version
+prog_dir=${PROG_DIR:-build/progs}
 
 # Every build splits its C++ into many small files and functions, because
 # gcc's time grows much faster than the size of one function. The hot code is
@@ -14,16 +12,48 @@ verilator --version
 # at -O0. All builds are compiled by one make, so they share the job slots.
 vflags="--cc --exe --main --timing --assert --coverage-line --coverage-user --timescale 1ns/1ps
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
-  --output-split 20000 --output-split-cfuncs 2000 dv/cov/coverage.vlt"
+  --output-split 20000 --output-split-cfuncs 2000"
 cflags="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
-# name, top, sources
-builds=(
-  "full tb -f rtl/rq_full.f -f dv/tb.f dv/cov/cover_points.sv"
-  "split tb -f rtl/rq_split.f -f dv/tb.f dv/cov/cover_points.sv"
-  "fl tb_fl -f dv/unit/fl.f"
-  "iqsel tb_iqsel -f dv/unit/iqsel.f"
-)
+# Per block: output folder, control file, exclusions, run list (build, test,
+# seed and an optional program) and builds (name, top, sources). The
+# load-store unit runs its own whole regression list.
+case $block in
+  iq)
+    out=build/cov
+    vflags="$vflags dv/cov/coverage.vlt"
+    exclusions=dv/cov/exclusions
+    run_list=dv/cov/runs.list
+    builds=(
+      "full tb -f rtl/rq_full.f -f dv/tb.f dv/cov/cover_points.sv"
+      "split tb -f rtl/rq_split.f -f dv/tb.f dv/cov/cover_points.sv"
+      "fl tb_fl -f dv/unit/fl.f"
+      "iqsel tb_iqsel -f dv/unit/iqsel.f"
+    )
+    ;;
+  lsu)
+    out=build/cov-lsu
+    vflags="$vflags dv/cov/lsu_coverage.vlt --pipe-filter dv/cov/no_inline.py"
+    exclusions=dv/cov/lsu_exclusions
+    run_list=dv/lsu/regress.list
+    builds=(
+      "lsu tb_lsu -f rtl/lsu/rq_lsu.f -f dv/lsu/checkers.f -f dv/lsu/tb.f"
+    )
+    ;;
+  *)
+    echo "unknown block $block"
+    exit 1
+    ;;
+esac
+rm -rf $out/runs $out/merged.dat $out/summary.txt $out/misses.txt
+mkdir -p $out/runs
+verilator --version
+
+# program traces, built as make test builds them
+progs=$(awk '!/^[[:space:]]*(#|$)/ && NF > 3 { print $4 }' $run_list | sort -u)
+if [ -n "$progs" ]; then
+  make --no-print-directory progs PROGS="$(echo $progs)" PROG_OUT=$prog_dir || echo "program build failed"
+fi
 
 verilate() {
   local name=$1 top=$2
@@ -58,18 +88,30 @@ for line in "${builds[@]}"; do
   [ -x $out/$1/sim ] || status=1
 done
 
-# runs: build, test (a unit testbench's name for its own builds) and seed
-awk '!/^[[:space:]]*(#|$)/ { print $1, $2, $3 }' dv/cov/runs.list > $out/runs/list
+# runs: build, test (a unit testbench's name for its own builds), seed and
+# program
+awk '!/^[[:space:]]*(#|$)/ { run = $1 " " $2 " " $3; if (NF > 3) run = run " " $4; print run }' \
+  $run_list > $out/runs/list
 
 run_one() {
-  local build=$1 test=$2 seed=$3 name=$1.$2.$3 dir rc verdict
+  local build=$1 test=$2 seed=$3 prog=${4:-} name dir rc verdict
+  local args=()
+  name=$build.$test.$seed${prog:+.$prog}
   dir=$out/runs/$name
   mkdir -p $dir
   if [ ! -x $out/$build/sim ]; then
     echo "BUILD $name" | tee $dir/result
     return
   fi
-  timeout $timeout_s $out/$build/sim +TEST=$test +verilator+seed+$seed +verilator+rand+reset+2 \
+  if [ -n "$prog" ]; then
+    if [ ! -f $prog_dir/$prog.trace ]; then
+      echo "missing program trace $prog_dir/$prog.trace" > $dir/log
+      echo "NOTRACE $name" | tee $dir/result
+      return
+    fi
+    args=(+PROG=$prog +TRACE=$prog_dir/$prog.trace)
+  fi
+  timeout $timeout_s $out/$build/sim +TEST=$test "${args[@]}" +verilator+seed+$seed +verilator+rand+reset+2 \
     +verilator+coverage+file+$dir/coverage.dat > $dir/log 2>&1
   rc=$?
   if [ $rc -eq 124 ]; then verdict=TIMEOUT
@@ -79,7 +121,7 @@ run_one() {
   echo "$verdict $name exit=$rc" | tee $dir/result
 }
 export -f run_one
-export out timeout_s
+export out timeout_s prog_dir
 
 start=$SECONDS
 xargs -P $jobs -L 1 bash -c 'run_one "$@"' _ < $out/runs/list
@@ -88,13 +130,13 @@ echo "runs took $(( SECONDS - start )) s"
 # coverage of the passed runs only
 passed=0
 failed=0
-while read -r build test seed; do
-  result=$out/runs/$build.$test.$seed/result
-  if grep -qs '^PASS ' $result; then
+while read -r build test seed prog; do
+  name=$build.$test.$seed${prog:+.$prog}
+  if grep -qs '^PASS ' $out/runs/$name/result; then
     passed=$((passed + 1))
   else
     failed=$((failed + 1))
-    rm -f $out/runs/$build.$test.$seed/coverage.dat
+    rm -f $out/runs/$name/coverage.dat
   fi
 done < $out/runs/list
 dats=$(ls $out/runs/*/coverage.dat 2>/dev/null)
@@ -103,11 +145,11 @@ if [ -n "$dats" ]; then
   rm -rf $out/annotate
   verilator_coverage --annotate $out/annotate --annotate-min 1 $out/merged.dat > /dev/null
 fi
-python3 dv/cov/summary.py $out/runs dv/cov/exclusions --misses $out/misses.txt > $out/summary.txt || status=1
+python3 dv/cov/summary.py $out/runs $exclusions --block $block --misses $out/misses.txt > $out/summary.txt || status=1
 cat $out/summary.txt
-while read -r build test seed; do
-  result=$out/runs/$build.$test.$seed/result
-  grep -qs '^PASS ' $result || echo "failed: $(cat $result 2>/dev/null || echo "$build.$test.$seed no result")"
+while read -r build test seed prog; do
+  name=$build.$test.$seed${prog:+.$prog}
+  grep -qs '^PASS ' $out/runs/$name/result || echo "failed: $(cat $out/runs/$name/result 2>/dev/null || echo "$name no result")"
 done < $out/runs/list
 [ $failed -eq 0 ] || status=1
 echo "$passed passed, $failed failed"

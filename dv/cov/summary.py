@@ -18,6 +18,14 @@ REQUIRED = [
     "cover_wide_burst",
 ]
 
+# Per block: the measured RTL files, where the cover points sit and which must
+# be hit. The load-store unit's points are listed with their counts, and one
+# never hit is a miss that does not fail the check.
+BLOCKS = {
+    "iq": {"rtl": r"rtl/[^/]+\.v", "points": "dv/cov/", "required": REQUIRED},
+    "lsu": {"rtl": r"rtl/lsu/[^/]+\.v", "points": "dv/lsu/cov/", "required": None},
+}
+
 
 def read_points(path):
     points = []
@@ -56,8 +64,9 @@ def is_branch(point):
 class Coverage:
     """Line and branch points of rtl/, merged over instances and builds by source position."""
 
-    def __init__(self, rules):
+    def __init__(self, rules, rtl):
         self.rules = rules
+        self.rtl = rtl
         self.sources = {}
         self.lines = collections.defaultdict(dict)
         self.branches = collections.defaultdict(dict)
@@ -73,7 +82,7 @@ class Coverage:
 
     def add(self, point):
         name = point.get("f", "")
-        if point.get("t") not in ("line", "branch") or not re.fullmatch(r"rtl/[^/]+\.v", name):
+        if point.get("t") not in ("line", "branch") or not re.fullmatch(self.rtl, name):
             return
         number = int(point["l"])
         kind = point.get("o", "")
@@ -126,17 +135,39 @@ def percent(hit, total):
     return f"{100.0 * hit / total:.1f}" if total else "-"
 
 
+def unit_points(hits, ok, line_hit, line_all, branch_hit, branch_all):
+    print("\ncover points, hits over all runs")
+    totals = {label: sum(hits[label].values()) for label in sorted(hits)}
+    for label, count in totals.items():
+        print(f"  {label:40} {count:8}  {'hit' if count else 'miss'}")
+    missed = [label for label, count in totals.items() if not count]
+    for label in missed:
+        print(f"miss: {label} never hit")
+    if not totals:
+        print("no cover point of the unit in the build, so the cover-point check cannot run")
+        ok = False
+
+    line_pct = 100.0 * line_hit / max(line_all, 1)
+    branch_pct = 100.0 * branch_hit / max(branch_all, 1)
+    ok = ok and line_all > 0 and line_pct >= GOAL and branch_pct >= GOAL
+    print(f"\nlines {line_pct:.1f}%, branches {branch_pct:.1f}% (goal {GOAL:.0f}% each), "
+          f"cover points hit {len(totals) - len(missed)} of {len(totals)}: {'met' if ok else 'not met'}")
+    return 0 if ok else 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("runs", help="folder with one folder per run holding coverage.dat")
     parser.add_argument("exclusions")
     parser.add_argument("--misses", help="file to list every missed line and branch in")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="iq")
     args = parser.parse_args()
+    block = BLOCKS[args.block]
 
     ok = True
     rules = read_exclusions(args.exclusions)
-    merged = Coverage(rules)
-    per_build = collections.defaultdict(lambda: Coverage(rules))
+    merged = Coverage(rules, block["rtl"])
+    per_build = collections.defaultdict(lambda: Coverage(rules, block["rtl"]))
     hits = collections.defaultdict(collections.Counter)
     builds = set()
 
@@ -150,10 +181,10 @@ def main():
         for point in read_points(dat):
             merged.add(point)
             per_build[build].add(point)
-            if point.get("t") == "user" and point.get("f", "").startswith("dv/cov/"):
+            if point.get("t") == "user" and point.get("f", "").startswith(block["points"]):
                 hits[point["o"]][build] += point["count"]
 
-    for build in sorted(per_build):
+    for build in sorted(per_build) if len(per_build) > 1 else []:
         per_build[build].table(f"{build} runs alone")
         print()
     line_hit, line_all, branch_hit, branch_all = merged.table("all runs merged")
@@ -166,6 +197,9 @@ def main():
         if not merged.used[id(rule)]:
             print("  the exclusion above matched no point")
             ok = False
+
+    if block["required"] is None:
+        return unit_points(hits, ok, line_hit, line_all, branch_hit, branch_all)
 
     print("\ncover points, hits per run group")
     required_hit = 0
