@@ -275,6 +275,7 @@ of the unit, so there are no registers and no register header.
 | `make test BLOCK=lsu TEST=forward` | one test of the unit (`SEED=` picks the seed) |
 | `make test BLOCK=lsu TEST=spike_prog PROG=qsort` | a program's loads and stores, issued out of order, every committed load value checked against the ISA simulator's commit log |
 | `make test BLOCK=lsu` | the unit's whole regression, [dv/lsu/regress.list](dv/lsu/regress.list) |
+| `make coverage BLOCK=lsu` | the same regression under Verilator, with line and branch coverage of `rtl/lsu` (90% each, exclusions in [dv/cov/lsu_exclusions](dv/cov/lsu_exclusions)) and the hit count of every cover point of the unit, in `build/cov-lsu` |
 | `make lint BLOCK=lsu`, `make elab BLOCK=lsu` | lint and the synthesis tool's structural checks of the unit |
 | `make synth BLOCK=lsu` | full-size synthesis at 400 MHz, ASAP7 slow corner, with the M-stage search paths reported |
 | `make model` | the two Murphi models, with rumur, outside CI |
