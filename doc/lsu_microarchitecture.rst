@@ -1,12 +1,14 @@
 Load-store unit microarchitecture
 =================================
 
-``rq_lsu`` is built from six units and a wiring top. The load queue owns
-every per-load record and both ordering searches. The store queue owns the
+``rq_lsu`` is built from six units, two small shared blocks and a wiring top.
+The load queue owns every per-load record and both ordering searches. The store queue owns the
 store records and the arrays that the forwarding search reads. The two pipes
 move one load and one store a cycle through their stages and talk to the
 queues through the ports below. The drain unit writes committed stores to the
-cache and keeps the fence queue. The port behaviour is specified in
+cache and keeps the fence queue. The slot block computes every allocation
+slot's queue positions once for all three queues, and both pipes compute
+their effective address in an instance of the same address block. The port behaviour is specified in
 ``doc/lsu_interface.rst``. This document is the contract between the units.
 
 Stage names follow the load pipe. A is the cycle in which an op is at the
@@ -40,16 +42,24 @@ Units
        doubleword select in W
    * - ``rq_lsu_ld``
      - load pipe registers A to M, M to W and the writeback register
-     - address add, checks, retry injection, cache request, outcome of the
+     - address add and checks (``rq_lsu_agu``), retry injection, cache request, outcome of the
        pass, cancel, wakeup, completion, data alignment and sign extension
    * - ``rq_lsu_st``
      - store pipe registers A to M, completion register
-     - address add, checks, byte lanes, store-queue write, search request,
-       completion
+     - address add and checks (``rq_lsu_agu``), byte lanes, store-queue
+       write, search request, completion
    * - ``rq_lsu_drain``
      - fence queue
      - in-order drain straight from the store-queue head, so a store can
        leave every cycle, fence clearing and completion, successor-read hold
+   * - ``rq_lsu_slot``
+     - nothing
+     - each allocation slot's load-queue and store-queue pointer and its
+       rank among the bundle's fences, from the registered tails
+   * - ``rq_lsu_agu``
+     - nothing
+     - base plus immediate, alignment check by size, and the range check
+       against ``PADDR_W``, for one pipe
    * - ``rq_lsu``
      -
      - wiring
@@ -70,10 +80,18 @@ every uncommitted entry after the commits of the same cycle, and drops the
 allocation of that cycle.
 
 ``rq_lsu_alloc_valid`` reaches the queues already ANDed with the allocation
-ready, so a set bit is an allocation. Each queue counts the older slots of
-its own kind to give each slot its index. The load's store boundary is
-``rq_sq_tail`` plus the number of older store slots in the bundle, and the
-store's load boundary is ``rq_lq_tail`` plus the number of older load slots.
+ready, so a set bit is an allocation. ``rq_lsu_slot`` counts the older
+slots of each kind by kind alone and gives every slot ``rq_slot_lq_ptr``
+(``rq_lq_tail`` plus the older load slots) and ``rq_slot_sq_ptr``
+(``rq_sq_tail`` plus the older store slots), and a fence slot
+``rq_slot_fence_rank`` (the older fence slots). A load slot's entry and a
+store's load boundary are its ``rq_slot_lq_ptr``, a store slot's entry and a
+load's store boundary its ``rq_slot_sq_ptr``, and a fence's bounds are both.
+The low bits of the pointers are the indices returned to the core, so they
+hold whether or not the bundle is taken. Each queue decides itself which of
+its slots take an entry, from the valid bit, the kind, the flush and the
+branch kill, so the kill stays off the count. A dropped slot is always
+younger than every taken one, so the positions of the taken slots hold.
 Each queue keeps its own allocation-ready register, set when at least four
 entries will be free in the next cycle. The top ANDs the three.
 
