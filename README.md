@@ -303,11 +303,16 @@ forwarding search also has a unit testbench of its own in `make unit`.
 | Murphi models: states, time | under 5 minutes each | message 13,466,825 states in 36 s, pipeline 4,913,463 in 127 s, on 8 cores | `make model` |
 
 The regression of `make test BLOCK=lsu` has 39 runs, and every one passes.
-Of the 30 rows of the mutant table over the unit's RTL (m31 to m60), 22 are
-killed by a test and run in CI, 6 are proved equivalent at their module's
-ports by sby on a miter, and 2 are waived, because they change a data
-register's reset value that reaches a unit port only while its valid is low
-(`make mutants`, reasons in [dv/mutants/results.tsv](dv/mutants/results.tsv)).
+Of the 30 rows of the mutant table over the unit's RTL (m31 to m36, m38 to
+m46, m48, m50 to m59 and m61 to m65), 21 are killed by a test and run in CI,
+7 are proved equivalent by sby on a miter, and 2 are waived, because they
+change a data register's reset value that reaches a unit port only while its
+valid is low (`make mutants`, reasons in
+[dv/mutants/results.tsv](dv/mutants/results.tsv)). Six of the proofs compare
+their module's ports, and that of m62 compares the store pipe together with
+the load queue that reads it. Rows m37, m47, m49, m53 and m60 left the table
+when their lines moved into `rq_lsu_agu` and `rq_lsu_slot`
+([dv/mutants/removed.tsv](dv/mutants/removed.tsv)).
 The five program traces check 159 (muldiv) to 3,888 (matmul) committed
 load values each against the ISA simulator's log.
 
