@@ -3,12 +3,15 @@ valid prv
 viol prv
 valid_bmc valid bmc
 viol_bmc viol bmc
+viol_cover viol cov
 
 [options]
 prv: mode prove
 prv: depth 2
 bmc: mode bmc
 bmc: depth 16
+cov: mode cover
+cov: depth 10
 
 [engines]
 smtbmc bitwuzla

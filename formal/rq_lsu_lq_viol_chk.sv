@@ -280,4 +280,14 @@ module rq_lsu_lq_viol_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rq_lq_viol_st == (exp_valid_q && exp_st_q) && rq_lq_viol_ld == (exp_valid_q && !exp_st_q));
 
+  // reports of each kind, one past a forwarded load, and a find killed
+  store_find :
+  cover property (@(posedge clk) disable iff (!rst_n) found_valid && found_st);
+  load_find :
+  cover property (@(posedge clk) disable iff (!rst_n) found_valid && !found_st);
+  forwarded_find :
+  cover property (@(posedge clk) disable iff (!rst_n) found_valid && found_st && fwd_valid_q[oldest]);
+  killed_find :
+  cover property (@(posedge clk) disable iff (!rst_n) any_found && kill[oldest]);
+
 endmodule
