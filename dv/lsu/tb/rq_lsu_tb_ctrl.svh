@@ -65,7 +65,7 @@
     logic evt_stall_lq;
     logic evt_stall_sq;
     logic evt_stall_fq;
-    bit [20:0] outputs;
+    logic [20:0] outputs;
     int committed_prog;
   } ctrl_port_t;
 

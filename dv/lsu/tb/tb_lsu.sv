@@ -450,7 +450,7 @@ module tb_lsu;
     if (debug) show_cycle();
   endtask
 
-  function automatic bit [20:0] control_outputs();
+  function automatic logic [20:0] control_outputs();
     return {rq_lsu_alloc_ready, rq_lsu_ld_slot_free, rq_lsu_cancel_valid, rq_lsu_wake_valid, rq_lsu_wb_valid,
             rq_lsu_ld_cmp_valid, rq_lsu_st_cmp_valid, rq_lsu_fn_cmp_valid, rq_lsu_viol_valid, rq_lsu_dc_req_valid,
             rq_lsu_dc_st_valid, rq_lsu_evt_fwd, rq_lsu_evt_viol_st, rq_lsu_evt_viol_ld, rq_lsu_evt_miss,
