@@ -4,7 +4,8 @@ module lsu_fence_harness #(
     parameter SQ_ENTRIES = 4,
     parameter FENCES = 4,
     parameter PADDR_W = 8,
-    parameter ROB_ID_W = 2
+    parameter ROB_ID_W = 2,
+    parameter BUNDLE_SLOTS = 4
 ) (
     input wire clk,
     input wire [3:0] rq_lsu_alloc_valid,
@@ -280,7 +281,8 @@ module lsu_fence_harness #(
     end
 
   // Bundles are contiguous from slot 0 and carry no reserved kind. Once a
-  // branch is open every later op carries its bit.
+  // branch is open every later op carries its bit. BUNDLE_SLOTS below 4
+  // shortens every bundle, to give the unbounded proof a smaller model.
   reg alloc_ok;
   always @* begin
     alloc_ok = 1'b1;
@@ -289,6 +291,7 @@ module lsu_fence_harness #(
       if (i > 0 && rq_lsu_alloc_valid[i] && !rq_lsu_alloc_valid[i-1]) alloc_ok = 1'b0;
       if (i > 0 && rq_lsu_alloc_valid[i] && alloc_branch[i-1] && !alloc_branch[i]) alloc_ok = 1'b0;
       if (rq_lsu_alloc_valid[i] && branch_open && !alloc_branch[i]) alloc_ok = 1'b0;
+      if (rq_lsu_alloc_valid[i] && i >= BUNDLE_SLOTS) alloc_ok = 1'b0;
     end
   end
 

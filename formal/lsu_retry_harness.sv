@@ -4,7 +4,8 @@ module lsu_retry_harness #(
     parameter LQ_ENTRIES = 4,
     parameter SQ_ENTRIES = 4,
     parameter PADDR_W = 8,
-    parameter ROB_ID_W = 1
+    parameter ROB_ID_W = 1,
+    parameter BUNDLE_SLOTS = 4
 ) (
     input wire clk,
     input wire [3:0] rq_lsu_alloc_valid,
@@ -449,7 +450,8 @@ module lsu_retry_harness #(
   // A new load is one the core placed and has not yet had taken, and comes
   // only in a slot that was not reserved. Bundles are contiguous from slot 0
   // and carry no reserved kind, and once a branch is open every later op
-  // carries its bit.
+  // carries its bit. BUNDLE_SLOTS below 4 shortens every bundle, to give the
+  // unbounded proof a smaller model.
   reg load_ok;
   reg alloc_ok;
   always @* begin
@@ -460,6 +462,7 @@ module lsu_retry_harness #(
       if (i > 0 && rq_lsu_alloc_valid[i] && !rq_lsu_alloc_valid[i-1]) alloc_ok = 1'b0;
       if (i > 0 && rq_lsu_alloc_valid[i] && alloc_branch[i-1] && !alloc_branch[i]) alloc_ok = 1'b0;
       if (rq_lsu_alloc_valid[i] && branch_open && !alloc_branch[i]) alloc_ok = 1'b0;
+      if (rq_lsu_alloc_valid[i] && i >= BUNDLE_SLOTS) alloc_ok = 1'b0;
     end
   end
 
