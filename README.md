@@ -12,8 +12,9 @@ The repository also holds the first companion block, the load-store unit
 `rq_lsu` (see [Load-store unit](#load-store-unit) below), which plugs into
 Randers-IQ's load and store-address ports and can be used alone.
 
-This is release 1.0. The RTL is Verilog-2005 and ships in two builds from
-one source. The full build compares 7-bit tags in every queue entry. The
+This is release 1.1. Randers-IQ's RTL is as it was in release 1.0, and the
+load-store unit is released with it. The RTL is Verilog-2005 and Randers-IQ
+ships in two builds from one source. The full build compares 7-bit tags in every queue entry. The
 split build divides the queue into regions that compare 5, 6 and 7 bits and
 steers each op by the widest tag it still waits for.
 
@@ -92,7 +93,7 @@ cross compiler and the device-tree compiler from Debian, and the ISA
 simulator from the PyPI package `spike`, unpacked under `build/`), then runs
 `make lint`, `make progs-check`, `make test`, `make unit`, `make elab`,
 the same lint, test and elaboration targets with `BLOCK=lsu`, `make formal`,
-`make mutants-ci` and `make coverage`, and ends with one
+`make mutants-ci`, `make coverage` and `make coverage BLOCK=lsu`, and ends with one
 `N passed, N failed` line. The program tests are RV64IM programs of our own
 in `dv/tests/cases`, built with `gcc-riscv64-unknown-elf` and run in Spike
 with `--log-commits`. The testbench compares every committed destination
@@ -170,7 +171,7 @@ output was X or Z in any cycle after reset.
 
 ## Known issues
 
-Release 1.0 has every feature of the specification, and no test, proof or
+Randers-IQ has every feature of its specification, and no test, proof or
 check shows a data corruption or a hang. What is still open is listed here.
 
 - The setup slack of full-size synthesis is small in both builds (+13.8 ps
@@ -277,7 +278,10 @@ of the unit, so there are no registers and no register header.
 | `make test BLOCK=lsu` | the unit's whole regression, [dv/lsu/regress.list](dv/lsu/regress.list) |
 | `make coverage BLOCK=lsu` | the same regression under Verilator, with line and branch coverage of `rtl/lsu` (90% each, exclusions in [dv/cov/lsu_exclusions](dv/cov/lsu_exclusions)) and the hit count of every cover point of the unit, in `build/cov-lsu` |
 | `make lint BLOCK=lsu`, `make elab BLOCK=lsu` | lint and the synthesis tool's structural checks of the unit |
-| `make synth BLOCK=lsu` | full-size synthesis at 400 MHz, ASAP7 slow corner, with the M-stage search paths reported |
+| `make synth BLOCK=lsu` | full-size synthesis at 400 MHz, ASAP7 slow corner, with the M-stage search paths and the A-stage address paths reported |
+| `make pnr BLOCK=lsu`, `make equiv BLOCK=lsu` | layout of the whole unit at 8 load-queue, 16 store-queue entries and 8 fences, and the proof of the routed netlist against the RTL, outside CI (see [syn/README.rst](syn/README.rst)) |
+| `make gls BLOCK=lsu` | the hit and reset_mid tests on the unit's full-size synthesized netlist, started from X |
+| `make formal` | also runs the unit's proofs, listed in [formal/README.rst](formal/README.rst) |
 | `make model` | the two Murphi models, with rumur, outside CI |
 
 The testbench has a transaction-level reference model written from the
@@ -295,14 +299,28 @@ forwarding search also has a unit testbench of its own in `make unit`.
 | --- | --- | --- | --- |
 | load that hits or forwards in full: cancel, and cycles from A to its value on the writeback port | no cancel, 3 | no cancel, 3 (2,682 loads) | `make test BLOCK=lsu TEST=hit` |
 | loads and stores taken per cycle with all hits and no waits, over 20,000 cycles | 1 and 1, `rq_lsu_ld_slot_free` high | 1.000 and 1.000, slot free never low | `make test BLOCK=lsu TEST=stream` |
-| cells, flops | | 49,504, 8,843 | `make synth BLOCK=lsu` |
-| worst setup slack at 2,500 ps | 0 or more | +114.8 ps | `make synth BLOCK=lsu` |
-| load's store-queue search, arrival and slack | within 2,500 ps | 1,691.5 ps, +701.1 ps | `make synth BLOCK=lsu` |
-| store's load-queue search, arrival and slack | within 2,500 ps | 1,685.6 ps, +752.6 ps | `make synth BLOCK=lsu` |
-| load's load-queue search, arrival and slack | within 2,500 ps | 1,775.6 ps, +634.4 ps | `make synth BLOCK=lsu` |
+| cells, flops | | 49,934, 8,843 | `make synth BLOCK=lsu` |
+| worst setup slack at 2,500 ps | 0 or more | +90.9 ps | `make synth BLOCK=lsu` |
+| load's store-queue search, arrival and slack | within 2,500 ps | 1,859.3 ps, +561.3 ps | `make synth BLOCK=lsu` |
+| store's load-queue search, arrival and slack | within 2,500 ps | 1,711.4 ps, +703.9 ps | `make synth BLOCK=lsu` |
+| load's load-queue search, arrival and slack | within 2,500 ps | 2,032.6 ps, +404.3 ps | `make synth BLOCK=lsu` |
+| load's A stage, base input to the M registers, arrival and slack | within 2,500 ps | 2,002.8 ps, +412.7 ps | `make synth BLOCK=lsu` |
+| store's A stage, base input to the store-queue write, arrival and slack | within 2,500 ps | 2,024.7 ps, +395.5 ps | `make synth BLOCK=lsu` |
+| layout at 8, 16 and 8 entries: cells, unrouted nets, router DRC violations | every net routed, no violation | 32,804, 0, 0 | `make pnr BLOCK=lsu` |
+| layout setup slack, WC / BC | 0 or more | +334.0 / +860.4 ps | `make pnr BLOCK=lsu` |
+| layout hold slack, WC / BC | 0 or more | +76.1 / +13.5 ps | `make pnr BLOCK=lsu` |
+| routed netlist against the RTL | proved equal | proved equal in 38 s | `make equiv BLOCK=lsu` |
+| synthesized netlist from X: tests, unknown control outputs after reset | pass, none | hit and reset_mid pass, none | `make gls BLOCK=lsu` |
+| RTL lines and branches of `rtl/lsu` covered | 90% each | 100% of 599 line points, 100% of 138 branch points, no exclusion | `make coverage BLOCK=lsu` |
+| cover points of the test plan hit | every one | 59 of 59 | `make coverage BLOCK=lsu` |
 | Murphi models: states, time | under 5 minutes each | message 13,466,825 states in 36 s, pipeline 4,913,463 in 127 s, on 8 cores | `make model` |
 
-The regression of `make test BLOCK=lsu` has 39 runs, and every one passes.
+The regression of `make test BLOCK=lsu` has 44 runs, and every one passes.
+The cover points are one per row of the interface specification's table of
+events that meet in one cycle, and one per stage of each pipe for a
+mispredict and for a flush. They read only the unit's ports and the
+reference model, and each names a test that hits it in
+[doc/lsu_cover_points.rst](doc/lsu_cover_points.rst).
 Of the 30 rows of the mutant table over the unit's RTL (m31 to m36, m38 to
 m46, m48, m50 to m59 and m61 to m65), 21 are killed by a test and run in CI,
 7 are proved equivalent by sby on a miter, and 2 are waived, because they
@@ -316,16 +334,55 @@ when their lines moved into `rq_lsu_agu` and `rq_lsu_slot`
 The five program traces check 159 (muldiv) to 3,888 (matmul) committed
 load values each against the ISA simulator's log.
 
+`make formal` proves at small sizes that the forwarding search returns the
+youngest older store with a known address that shares a byte with the load
+and reports full cover exactly when that store covers the load (for all
+inputs, at 4 and at 32 entries), that every committed store is written to the
+cache exactly once and in program order and that kills and flushes drop
+uncommitted stores only (8 and 4 store-queue entries), that load-queue
+entries are valid exactly from the head to the tail, and that the violation
+report names the oldest load that either search found in the cycle before
+(8 load-queue entries). These proofs are unbounded. The progress bounds hold
+that a load ready to retry enters A within `LQ_ENTRIES` + 1 cycles unless an
+older load enters twice meanwhile, and that a fence whose older loads have
+committed and older stores have drained completes in the next cycle. With
+bundles of up to two slots both bounds are proved unbounded at 4 entries. With
+full bundles they are checked from reset to depth 14 (retry) and 12 (fence),
+and only the fence proof with bundles of two and the bounded runs are in
+`make formal` (the retry proof with bundles of two took 17 minutes). Every
+property also runs as a concurrent assertion in every test of the unit.
+[formal/README.rst](formal/README.rst) has the harnesses, assumptions and run
+times.
+
 ### Known issues
 
-- No layout, equivalence check or gate-level run of the unit has been made
-  (`make pnr`, `make equiv` and `make gls` take Randers-IQ only), and the
-  synthesis figures above are from one full-size run.
-- No line or branch coverage and no formal proof of the unit are measured.
-  The plan's proofs (exactly-once in-order drain, forwarding of the youngest
-  older store's bytes, a bound on retry) are not written. A Verilator build of
-  the whole unit testbench was stopped after 18 minutes on one large
-  generated file, so the coverage flow would need the bench split first.
+Release 1.1 has every feature of the unit's specification, and no test,
+proof or check shows a data corruption or a hang of the unit. What is still
+open is listed here.
+
+- The layout is made at 8 load-queue and 16 store-queue entries, because at
+  16 and 16 it came to 40,065 cells, just over the 40,000-cell limit of one
+  run. Paths that only the full-size queues have are timed in the full-size
+  synthesis only, and the routed netlist is proved equal to its RTL but not
+  simulated.
+- A trial synthesis with 4 fences (a legal size, not the shipped 8) and 16
+  entries in each queue missed setup by 88.6 ps, from the mispredict input
+  through the fence queue's entry writes. No layout uses that size.
+- The full-bundle retry and fence bounds are checked to a depth from reset
+  only (14 and 12 cycles), which does not reach a queue whose pointers have
+  wrapped with loads in flight. They are proved unbounded only with bundles
+  of two, and the proof of the retry bound takes 17 minutes, so it is not in
+  CI. The retry bound assumes no kill, flush or reset of the waiting load and
+  exempts older loads that enter A twice, and the longest wait seen in the
+  tests was 67 cycles, behind loads that the cache nacked again.
+- The proofs run at small sizes (4 or 8 entries), the load-queue and drain
+  proofs read some registers of the unit by name as proof aids, and the
+  harnesses model the pipes around the proved units rather than using
+  them.
+- Verilator places line points on procedural blocks only and merges the
+  points of every instance of a line, so the coverage figures do not measure
+  the unit's 111 continuous assignments and count a line hit in one queue
+  entry for all of them.
 - The protocol models run at a reduced size to stay under five minutes:
   [doc/lsu_model.rst](doc/lsu_model.rst) lists what they leave out, and
   rumur's own liveness check did not finish and is replaced by bounded
