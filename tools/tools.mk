@@ -20,8 +20,11 @@ sim_refused = grep -q '^refused' $(1)
 SYN := gatesyn
 SYN_THREADS ?= $(shell nproc)
 
-# $(call elab_cmd,<file list>,<top>)
-elab_cmd = $(SYN) lint --top $(2) --rules chip --no-latches --threads $(SYN_THREADS) -f $(1)
+# $(call elab_cmd,<file list>,<top>,<macro models>)
+# Each macro model is read as a trusted file, and its module stays a black box
+# named after the file.
+elab_cmd = $(SYN) lint --top $(2) --rules chip --no-latches --threads $(SYN_THREADS) \
+	$(foreach model,$(3),--ours $(model) --blackbox $(basename $(notdir $(model)))) -f $(1)
 
 # $(call synth_cmd,<file list>,<top>,<sdc>,<output folder>,<kept modules>,<loop from>,<loop through>,<parameters>,<stages folder>,<named paths>)
 # Liberty files and barred cells come from SYNTH_LIBS and SYNTH_DONT_USE.
