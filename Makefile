@@ -10,22 +10,52 @@ JOBS ?= $(shell nproc)
 RUN_TIMEOUT ?= 900
 
 TOP := rq_top
-RTL_LIST = $(if $(filter lsu,$(1)),rtl/lsu/rq_lsu.f,rtl/rq_$(1).f)
-RTL_TOP = $(if $(filter lsu,$(1)),rq_lsu,$(TOP))
-TB_FILES = -f $(call RTL_LIST,$(1)) $(if $(filter lsu,$(1)),-f dv/lsu/checkers.f -f dv/lsu/tb.f,-f dv/checkers.f -f dv/tb.f)
-TB_TOP = $(if $(filter lsu,$(1)),tb_lsu,tb)
-REGRESS_LIST := $(if $(filter lsu,$(BLOCK)),dv/lsu/regress.list,dv/tests/regress.list)
 
-# BLOCK=lsu selects the load-store unit, whose runs and reports are named lsu
-# where Randers-IQ's name their build.
-BLOCK_BUILDS := $(if $(filter lsu,$(BLOCK)),lsu,full split)
+# The fetch front end's RAM macros need their simulation models for lint and
+# simulation. Elaboration reads the models too but keeps the macros as black
+# boxes.
+RAM_MODEL_LIST := dv/ram/models.f
+RAM_MODELS := $(shell sed 's|//.*||' $(RAM_MODEL_LIST))
+LINT_EXTRA_fe := -f $(RAM_MODEL_LIST)
+ELAB_BOXES_fe := $(RAM_MODELS)
+
+# blocks beside Randers-IQ: file list, top, testbench lists and top,
+# regression list
+OTHER_BLOCKS := lsu fe
+RTL_LIST_lsu := rtl/lsu/rq_lsu.f
+RTL_TOP_lsu := rq_lsu
+TB_LISTS_lsu := -f dv/lsu/checkers.f -f dv/lsu/tb.f
+TB_TOP_lsu := tb_lsu
+REGRESS_LIST_lsu := dv/lsu/regress.list
+RTL_LIST_fe := rtl/fe/rq_fe.f
+RTL_TOP_fe := rq_fe
+TB_LISTS_fe := -f $(RAM_MODEL_LIST) -f dv/fe/checkers.f -f dv/fe/tb.f
+TB_TOP_fe := tb_fe
+REGRESS_LIST_fe := dv/fe/regress.list
+
+RTL_LIST = $(or $(RTL_LIST_$(1)),rtl/rq_$(1).f)
+RTL_TOP = $(or $(RTL_TOP_$(1)),$(TOP))
+TB_FILES = -f $(call RTL_LIST,$(1)) $(or $(TB_LISTS_$(1)),-f dv/checkers.f -f dv/tb.f)
+TB_TOP = $(or $(TB_TOP_$(1)),tb)
+REGRESS_LIST := $(or $(REGRESS_LIST_$(BLOCK)),dv/tests/regress.list)
+
+# BLOCK=lsu selects the load-store unit and BLOCK=fe the fetch front end, whose
+# runs and reports are named after the block where Randers-IQ's name their
+# build.
+BLOCK_BUILDS := $(if $(filter $(OTHER_BLOCKS),$(BLOCK)),$(BLOCK),full split)
+
+# Runs of the fetch front end listed here, each with its reason after a #,
+# are known to fail. Such a run that fails is reported with its reason and not
+# counted, and one that passes counts as passed.
+KNOWN_LIST := $(if $(filter fe,$(BLOCK)),dv/fe/known.list)
+
 TEST_DIR := build/test
 PROG_DIR := build/progs
 LINT_WAIVERS := dv/lint/waivers.vlt
 
 # unit testbenches: name, file list, top, modules started at random
 # A unit testbench passes with "TEST <top> PASS" in its log.
-UNITS := fl fl16 iqsel iqsel_split fwd
+UNITS := fl fl16 iqsel iqsel_split fwd ram
 UNIT_LIST_fl := dv/unit/fl.f
 UNIT_TOP_fl := tb_fl
 UNIT_DUT_fl := rq_fl
@@ -43,11 +73,22 @@ UNIT_PARAMS_iqsel_split := SPLIT=1
 UNIT_LIST_fwd := dv/lsu/unit/fwd.f
 UNIT_TOP_fwd := tb_fwd
 UNIT_DUT_fwd := rq_lsu_fwd
+UNIT_LIST_ram := dv/ram/ram.f
+UNIT_TOP_ram := tb_ram
+UNIT_DUT_ram := rq_ram_sp
 
 # synthesis settings for the ASAP7 slow corner
-SYNTH_BUILD = $(if $(filter lsu,$(BLOCK)),lsu,$(BUILD))
-SYNTH_SOURCES = $(if $(filter lsu,$(BLOCK)),rtl/lsu/*,rtl/*.v rtl/*.vh rtl/$(BUILD)/*)
-SYNTH_DIR = build/synth/$(SYNTH_BUILD)
+SYNTH_BUILD = $(if $(filter $(OTHER_BLOCKS),$(BLOCK)),$(BLOCK),$(BUILD))
+SYNTH_SOURCES_lsu := rtl/lsu/*
+SYNTH_SOURCES_fe := rtl/fe/* rtl/ram/*
+SYNTH_SOURCES = $(or $(SYNTH_SOURCES_$(BLOCK)),rtl/*.v rtl/*.vh rtl/$(BUILD)/*)
+# SYNTH_PARAMS sets parameters of the load-store unit for a trial synthesis
+# (FENCES=4), which goes in a folder of its own named after them, so the
+# shipped-size reports stay in build/synth/lsu.
+SYNTH_PARAMS ?=
+synth_space := $(subst ,, )
+SYNTH_TAG = $(if $(and $(filter lsu,$(BLOCK)),$(strip $(SYNTH_PARAMS))),-$(subst $(synth_space),-,$(strip $(SYNTH_PARAMS))))
+SYNTH_DIR = build/synth/$(SYNTH_BUILD)$(SYNTH_TAG)
 SYNTH_SDC := syn/rq_top.sdc
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
@@ -56,6 +97,10 @@ SYNTH_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
 	INVBUF_RVT_SS_nldm_220122.lib.gz \
 	OA_RVT_SS_nldm_211120.lib.gz \
 	SIMPLE_RVT_SS_nldm_211120.lib.gz)
+# The macro libraries come after the cell libraries, because the first one
+# read sets the time unit and theirs is in ns.
+SYNTH_MACRO_LIBS := $(addprefix $(ASAP7_LIB_DIR)/,fakeram_512x8.lib fakeram_256x64.lib)
+SYNTH_LIBS += $(if $(filter fe,$(BLOCK)),$(SYNTH_MACRO_LIBS))
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 PNR_DIR := build/pnr
@@ -73,7 +118,7 @@ all: lint test unit elab
 ifeq ($(TEST),)
 RUNS := $(shell awk '!/^[[:space:]]*(\#|$$)/ { n = $$1 "." $$2 "." $$3; if (NF > 3) n = n "." $$4; print n }' $(REGRESS_LIST) 2>/dev/null)
 else
-RUNS := $(if $(filter lsu,$(BLOCK)),lsu,$(BUILD)).$(TEST).$(SEED)$(if $(PROG),.$(PROG))
+RUNS := $(if $(filter $(OTHER_BLOCKS),$(BLOCK)),$(BLOCK),$(BUILD)).$(TEST).$(SEED)$(if $(PROG),.$(PROG))
 endif
 RUN_PROGS := $(sort $(foreach run,$(RUNS),$(word 4,$(subst ., ,$(run)))))
 
@@ -95,15 +140,32 @@ define run_sim
 	echo "$$verdict $(1)"
 endef
 
-# $(call summarize,<run names>)
+# $(call summarize,<run names>,<known-issue list>)
+# Only a FAIL verdict of a listed run is taken as known. A time-out, a build
+# error or a missing trace still fails, as does a list that is missing or has
+# a line without a reason.
 define summarize
-	@passed=0; failed=0; \
+	@passed=0; failed=0; list_status=0; known="$(2)"; \
+	if [ -n "$$known" ]; then \
+		if [ ! -f "$$known" ]; then echo "missing known-issue list $$known"; list_status=1; \
+		else \
+			unparsed=$$(awk '!/^[[:space:]]*(#|$$)/ && !/^[^[:space:]#]+[[:space:]]+#[[:space:]]*[^[:space:]]/' "$$known"); \
+			if [ -n "$$unparsed" ]; then echo "unparsed line in $$known: $$unparsed"; list_status=1; fi; \
+		fi; \
+	fi; \
 	for run in $(1); do \
+		reason=""; \
+		if [ -f "$$known" ]; then \
+			reason=$$(awk -v run=$$run '$$1 == run && $$2 ~ /^#/ { sub(/^[^#]*#[[:space:]]*/, ""); print; exit }' "$$known"); \
+		fi; \
 		if grep -qs '^PASS ' $(TEST_DIR)/$$run.result; then passed=$$((passed + 1)); \
+			if [ -n "$$reason" ]; then echo "known issue now passes: $$run"; fi; \
+		elif [ -n "$$reason" ] && grep -qs '^FAIL ' $(TEST_DIR)/$$run.result; then \
+			echo "known: $$run ($$reason)"; \
 		else failed=$$((failed + 1)); echo "failed: $$run (log $(TEST_DIR)/$$run.log)"; fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
+	[ $$failed -eq 0 ] && [ $$list_status -eq 0 ]
 endef
 
 $(TEST_DIR)/unit.%.result: FORCE
@@ -115,12 +177,16 @@ $(TEST_DIR)/%.result: FORCE
 	$(call run_sim,$*,$(word 2,$(fields)),$(call TB_FILES,$(word 1,$(fields))),$(call TB_TOP,$(word 1,$(fields))),$(word 3,$(fields)),$(call RTL_TOP,$(word 1,$(fields))),+TEST=$(word 2,$(fields)) $(if $(prog),+PROG=$(prog) +TRACE=$(PROG_DIR)/$(prog).trace),$(if $(prog),$(PROG_DIR)/$(prog).trace))
 
 test:
+ifeq ($(strip $(RUNS)),)
+	@echo "no runs: $(REGRESS_LIST) is missing or lists none"
+	@exit 1
+endif
 ifneq ($(RUN_PROGS),)
 	@$(MAKE) --no-print-directory progs PROGS="$(RUN_PROGS)" || echo "program build failed"
 endif
 	@rm -f $(foreach run,$(RUNS),$(TEST_DIR)/$(run).result)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(foreach run,$(RUNS),$(TEST_DIR)/$(run).result) || true
-	$(call summarize,$(RUNS))
+	$(call summarize,$(RUNS),$(KNOWN_LIST))
 
 unit:
 	@rm -f $(foreach unit,$(UNITS),$(TEST_DIR)/unit.$(unit).result)
@@ -174,10 +240,14 @@ LINT_DIR := build/lint
 lint:
 	@mkdir -p $(LINT_DIR)
 	@for build in $(BLOCK_BUILDS); do \
-		case $$build in lsu) list=rtl/lsu/rq_lsu.f; top=rq_lsu ;; *) list=rtl/rq_$$build.f; top=$(TOP) ;; esac; \
-		verilator --lint-only -Wall -f $$list --top-module $$top $(LINT_WAIVERS) \
+		case $$build in \
+			lsu) files="-f $(RTL_LIST_lsu)"; top=$(RTL_TOP_lsu) ;; \
+			fe) files="-f $(RTL_LIST_fe) $(LINT_EXTRA_fe)"; top=$(RTL_TOP_fe) ;; \
+			*) files="-f rtl/rq_$$build.f"; top=$(TOP) ;; \
+		esac; \
+		verilator --lint-only -Wall $$files --top-module $$top $(LINT_WAIVERS) \
 			> $(LINT_DIR)/$$build.verilator.log 2>&1 && echo pass >> $(LINT_DIR)/$$build.verilator.log & \
-		slang -q -f $$list --top $$top -Werror $(LINT_SLANG_WAIVERS) \
+		slang -q $$files --top $$top -Werror $(LINT_SLANG_WAIVERS) \
 			> $(LINT_DIR)/$$build.slang.log 2>&1 && echo pass >> $(LINT_DIR)/$$build.slang.log & \
 	done; \
 	wait; \
@@ -192,8 +262,12 @@ elab:
 	@status=0; \
 	for build in $(BLOCK_BUILDS); do \
 		echo "elab $$build"; \
-		case $$build in lsu) list=rtl/lsu/rq_lsu.f; top=rq_lsu ;; *) list=rtl/rq_$$build.f; top=$(TOP) ;; esac; \
-		$(call elab_cmd,$$list,$$top) || status=1; \
+		case $$build in \
+			lsu) list=$(RTL_LIST_lsu); top=$(RTL_TOP_lsu) ;; \
+			fe) list=$(RTL_LIST_fe); top=$(RTL_TOP_fe) ;; \
+			*) list=rtl/rq_$$build.f; top=$(TOP) ;; \
+		esac; \
+		$(call elab_cmd,$$list,$$top,$(ELAB_BOXES_$(BLOCK))) || status=1; \
 	done; \
 	if [ $$status -eq 0 ]; then echo "elab passed"; else echo "elab failed"; exit 1; fi
 
@@ -208,10 +282,30 @@ LSU_SEARCH_PATHS := \
 	load_address rq_lsu_ld_base* u_ld/* u_ld/* \
 	store_address rq_lsu_st_base* u_st/* u_sq/*
 
+# The fetch front end keeps its predictor, queue, fetch and buffer units.
+# FE_NAMED_PATHS takes the same four fields per path as LSU_SEARCH_PATHS.
+# Placeholder: the paths are filled in once the front end's RTL exists, and
+# until then synthesis of BLOCK=fe fails, so that no report section is
+# silently missing.
+FE_KEEP := rq_fe_bpu rq_fe_tage rq_fe_btb rq_fe_ubtb rq_fe_ras rq_fe_ftq rq_fe_ifu rq_fe_ibuf
+FE_NAMED_PATHS :=
+
 synth:
 	@mkdir -p $(SYNTH_DIR)
-ifeq ($(BLOCK),lsu)
-	$(call synth_cmd,$(call RTL_LIST,lsu),rq_lsu,$(SYNTH_SDC),$(SYNTH_DIR),rq_lsu_lq rq_lsu_sq rq_lsu_fwd rq_lsu_ld rq_lsu_st,,,,,$(LSU_SEARCH_PATHS))
+ifeq ($(BLOCK),fe)
+	@fields=$$(echo '$(FE_NAMED_PATHS)' | wc -w); \
+	if [ $$fields -eq 0 ] || [ $$((fields % 4)) -ne 0 ]; then \
+		echo "FE_NAMED_PATHS needs name, start, through and end for each path ($$fields fields)"; \
+		exit 1; \
+	fi
+	$(call synth_cmd,$(RTL_LIST_fe),$(RTL_TOP_fe),$(SYNTH_SDC),$(SYNTH_DIR),$(FE_KEEP),,,,,$(FE_NAMED_PATHS))
+	@status=0; \
+	for name in $$(echo '$(FE_NAMED_PATHS)' | awk '{ for (i = 1; i <= NF; i += 4) print $$i }'); do \
+		grep -qs "^path $$name: arrival " $(SYNTH_DIR)/summary.txt || { echo "path $$name missing from $(SYNTH_DIR)/summary.txt"; status=1; }; \
+	done; \
+	exit $$status
+else ifeq ($(BLOCK),lsu)
+	$(call synth_cmd,$(call RTL_LIST,lsu),rq_lsu,$(SYNTH_SDC),$(SYNTH_DIR),rq_lsu_lq rq_lsu_sq rq_lsu_fwd rq_lsu_ld rq_lsu_st,,,$(SYNTH_PARAMS),,$(LSU_SEARCH_PATHS))
 else
 	$(call synth_cmd,$(call RTL_LIST,$(BUILD)),$(TOP),$(SYNTH_SDC),$(SYNTH_DIR),rq_iq rq_sel,u_iqsel.u_sel/*,u_iqsel.u_iq/*,)
 endif
