@@ -199,6 +199,40 @@ COMPARE_SEED ?= 1
 COMPARE_LIMIT ?= 3
 COMPARE_RUNS = $(foreach build,full split,$(foreach prog,$(PROGS),$(build).spike_prog.$(COMPARE_SEED).$(prog)))
 
+# BLOCK=fe compares conditional mispredictions per 1,000 instructions of the
+# front end with the reference model's predictor of the same geometry
+# updated without delay, on the same program. The front end fails when it is
+# off by more than COMPARE_FE_PERCENT percent of the model's figure or
+# COMPARE_FE_ABS, whichever is larger.
+COMPARE_FE_PERCENT ?= 10
+COMPARE_FE_ABS ?= 0.2
+COMPARE_FE_RUNS = $(foreach prog,$(PROGS),fe.spike_prog.$(COMPARE_SEED).$(prog))
+
+ifeq ($(BLOCK),fe)
+compare:
+	@$(MAKE) --no-print-directory progs PROGS="$(PROGS)" || echo "program build failed"
+	@rm -f $(foreach run,$(COMPARE_FE_RUNS),$(TEST_DIR)/$(run).result)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) BLOCK=fe $(foreach run,$(COMPARE_FE_RUNS),$(TEST_DIR)/$(run).result) || true
+	@status=0; \
+	printf '%-8s %10s %10s %10s %8s\n' program rtl_mpki model_mpki diff limit; \
+	for prog in $(PROGS); do \
+		run=$(TEST_DIR)/fe.spike_prog.$(COMPARE_SEED).$$prog; \
+		if ! grep -qs '^PASS ' $$run.result; then \
+			echo "$$prog: the run did not pass (log $$run.log)"; status=1; continue; \
+		fi; \
+		awk -v prog=$$prog -v percent=$(COMPARE_FE_PERCENT) -v absolute=$(COMPARE_FE_ABS) \
+			'$$1 == "MEASURE" && $$2 == "cond_mpki_rtl" { rtl = $$3; have_rtl = 1 } \
+			$$1 == "MEASURE" && $$2 == "cond_mpki_model" { model = $$3; have_model = 1 } \
+			END { if (!have_rtl || !have_model) { print prog ": no misprediction figure"; exit 1 } \
+				limit = model * percent / 100.0; if (limit < absolute) limit = absolute; \
+				diff = rtl - model; if (diff < 0) diff = -diff; \
+				printf "%-8s %10.3f %10.3f %10.3f %8.3f\n", prog, rtl, model, rtl - model, limit; \
+				if (diff > limit) { print prog ": over the limit"; exit 1 } }' \
+			$$run.log || status=1; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "compare passed"; else echo "compare failed"; fi; \
+	exit $$status
+else
 compare:
 	@$(MAKE) --no-print-directory progs PROGS="$(PROGS)" || echo "program build failed"
 	@rm -f $(foreach run,$(COMPARE_RUNS),$(TEST_DIR)/$(run).result)
@@ -223,6 +257,7 @@ compare:
 	done; \
 	if [ $$status -eq 0 ]; then echo "compare passed"; else echo "compare failed"; fi; \
 	exit $$status
+endif
 
 ifeq ($(wildcard dv/tests/progs.mk),)
 progs:

@@ -2,10 +2,11 @@
 # Draw one-line RTL faults into dv/mutants/table.tsv
 set -euo pipefail
 
-# Usage: dv/mutants/draw.sh [rows per kind] [iq | lsu]
+# Usage: dv/mutants/draw.sh [rows per kind] [iq | lsu | fe]
 # Rows already in the table stay as they are. New rows are added for lines
 # the table does not hold yet, until each kind (control, data) has the count
-# among the rows of the block (Randers-IQ or the load-store unit).
+# among the rows of the block (Randers-IQ, the load-store unit, or the fetch
+# front end with the RAM wrapper).
 per_kind=${1:-15}
 block=${2:-iq}
 export LC_ALL=C
@@ -23,6 +24,10 @@ random_source() {
 test_for() {
   case $1 in
     rtl/lsu/*) echo "lsu:random:1" ;;
+    rtl/fe/rq_fe_tage*.v) echo "unit:fe_tage" ;;
+    rtl/fe/rq_fe_btb.v) echo "unit:fe_btb" ;;
+    rtl/ram/*) echo "unit:ram" ;;
+    rtl/fe/*) echo "fe:random:1" ;;
     rtl/rq_fl*.v) echo "unit:fl" ;;
     rtl/rq_iq*.v | rtl/rq_sel*.v) echo "unit:iqsel" ;;
     *) echo "full:random:1" ;;
@@ -39,9 +44,12 @@ fi
 if [ "$block" = lsu ]; then
   files=$(ls rtl/lsu/rq_lsu_*.v)
   in_block='$2 ~ /^rtl\/lsu\//'
+elif [ "$block" = fe ]; then
+  files=$(ls rtl/fe/rq_fe_*.v rtl/ram/rq_ram_*.v)
+  in_block='$2 ~ /^rtl\/(fe|ram)\//'
 else
   files=$(ls rtl/rq_*.v | grep -v '^rtl/rq_top\.v$')
-  in_block='$2 !~ /^rtl\/lsu\//'
+  in_block='$2 !~ /^rtl\/(lsu|fe|ram)\//'
 fi
 
 # Each logic line gets the kind of what it assigns and one fault from the
