@@ -67,9 +67,6 @@ module rq_ram_sp (
       reg [TILE_ADDR_W-1:0] rq_ram_tile_addr;
       reg [TILE_ROW_BITS-1:0] rq_ram_tile_wdata;
       wire [TILE_ROWS*TILE_ROW_BITS-1:0] rq_ram_tile_rdata;
-      reg [TILE_ROWS-1:0] rq_ram_row_hot_q;
-      reg [TILE_ROW_BITS-1:0] rq_ram_rdata_mux;
-      integer row;
       genvar tile_row;
       genvar column;
 
@@ -125,23 +122,35 @@ module rq_ram_sp (
       end
 
       // read row, registered with the read
-      always @(posedge clk) begin
-        if (rq_ram_en && !rq_ram_we) begin
-          rq_ram_row_hot_q <= rq_ram_row_hot;
-        end
-      end
+      if (TILE_ROWS > 1) begin : g_row_mux
+        reg [TILE_ROWS-1:0] rq_ram_row_hot_q;
+        reg [TILE_ROW_BITS-1:0] rq_ram_rdata_mux;
+        integer row;
 
-      // read data select
-      always @(*) begin
-        rq_ram_rdata_mux = {TILE_ROW_BITS{1'b0}};
-        for (row = 0; row < TILE_ROWS; row = row + 1) begin
-          rq_ram_rdata_mux = rq_ram_rdata_mux |
-              (rq_ram_tile_rdata[row*TILE_ROW_BITS+:TILE_ROW_BITS] &
-               {TILE_ROW_BITS{rq_ram_row_hot_q[row]}});
+        always @(posedge clk) begin
+          if (rq_ram_en && !rq_ram_we) begin
+            rq_ram_row_hot_q <= rq_ram_row_hot;
+          end
         end
-      end
 
-      assign rq_ram_rdata = rq_ram_rdata_mux[WIDTH-1:0];
+        always @(*) begin
+          rq_ram_rdata_mux = {TILE_ROW_BITS{1'b0}};
+          for (row = 0; row < TILE_ROWS; row = row + 1) begin
+            rq_ram_rdata_mux = rq_ram_rdata_mux |
+                (rq_ram_tile_rdata[row*TILE_ROW_BITS+:TILE_ROW_BITS] &
+                 {TILE_ROW_BITS{rq_ram_row_hot_q[row]}});
+          end
+        end
+
+        assign rq_ram_rdata = rq_ram_rdata_mux[WIDTH-1:0];
+      end else begin : g_row_direct
+        // Padding bits of the tile are read back and dropped.
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire rq_ram_pad_unused = ^rq_ram_tile_rdata;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        assign rq_ram_rdata = rq_ram_tile_rdata[WIDTH-1:0];
+      end
     end
   endgenerate
 
