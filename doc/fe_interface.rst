@@ -528,11 +528,11 @@ Training the BTB, with ``e`` the block's final end slot (below):
 - **Correct** when ``e`` hit at prediction as the predicted end, predicted
   taken, the block ends taken at ``e``, the BTB type at prediction is neither
   return nor return and call, and the final target differs from the predicted
-  one. If the way still holds the tag and slot ``e``, its target and type are
-  rewritten with the final target and the predecoded type.
+  one. If the way is still valid with the tag and slot ``e``, its target and
+  type are rewritten with the final target and the predecoded type.
 - **Invalidate** when ``e`` hit at prediction as the predicted end, predicted
-  taken, and predecode found no branch at ``e``. If the way still holds the
-  tag and slot ``e``, it is written with zeros.
+  taken, and predecode found no branch at ``e``. If the way is still valid
+  with the tag and slot ``e``, it is written with zeros.
 
 At most one of these applies to a block.
 
@@ -541,7 +541,8 @@ Micro-BTB
 
 The micro-BTB has ``UBTB_ENTRIES`` entries of ``{valid, start word PC, slot,
 target, confidence}``, all invalid after reset, and a round-robin pointer, 0
-after reset. It is searched in P0 with the block's start word PC. It is
+after reset. It is searched in P0 with the block's start word PC, and a search sees the
+entries as they were before any update in the same cycle. It is
 trained at the end of P1 for every block that leaves P1 into the FTQ, except
 out-of-range blocks, after searching it again for the start PC:
 

@@ -181,7 +181,7 @@ Parameters ``BTB_SETS``, ``PC_W``.
    * - ``rq_btb_p1_hit``, ``rq_btb_p1_way``, ``rq_btb_p1_type``, ``rq_btb_p1_target``
      - out
      - 4, 4 x 2, 4 x 3, 4 x ``VPC_W``
-     - per slot, from the start slot, in the cycle after a read
+     - per slot, from the start slot, in the cycle after a read; 0 for a slot without a hit and in a cycle after no read
    * - ``rq_btb_p1_cmp``
      - in
      - ``VPC_W``
