@@ -466,7 +466,7 @@ Prediction of slot ``k``, with the rows read at the block's indices:
 
 - The provider ``P`` is the highest ``i`` whose entry ``k`` has the block's
   tag ``i``, or none. The alternate is the next highest such table below
-  ``P``, or T0.
+  ``P``, or T0, and with no provider it is T0.
 - ``pP`` is the provider's prediction, ``pA`` the alternate's.
 - The provider is *weak* when its counter is 3 or 4.
 - The final direction is T0's with no provider, ``pA`` when the provider is
@@ -688,7 +688,10 @@ not already saturated toward the outcome), when an allocation has a
 candidate, or when a BTB insert, correction or invalidation applies. A block
 that changes no array takes no port cycle and is trained in one cycle. One
 that does is read in one cycle (all arrays, at its indices) and written in
-the next, and the predictor does not read in either cycle. The slots trained
+the next, and the predictor does not read in either cycle. In the write cycle
+every rule above is applied to the rows as read, and an array is written only
+where its new row differs from the row read (so a counter that has moved
+since prediction may step, and a block may end up writing nothing). The slots trained
 in TAGE are those from the start slot to the final end slot that hit in the
 BTB with type cond at prediction; the outcome is the final direction at the
 final end slot and not taken before it. The return stack's committed part
