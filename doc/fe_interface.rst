@@ -676,7 +676,11 @@ Commit
 ``rq_fe_commit_blocks`` counts block ends committed in the cycle, in order.
 A flush commits its block (when not dropped) in addition; a commit count in
 the same cycle as a flush counts blocks older than the flushed one. The count
-must not exceed the uncommitted blocks whose ends have been presented.
+must not exceed the uncommitted blocks whose ends have been presented. A
+block end is committed, and an instruction is flushed, no earlier than the
+second cycle after the cycle in which it was taken at the decode port, so an
+early redirect of a block (applied in the cycle after the block's
+instructions can first be taken) always comes before its commit.
 
 Training
 ~~~~~~~~
@@ -835,6 +839,8 @@ These are checked by assertions in the testbench and the RTL's checkers.
 - During reset and the walk, redirect and flush valid are low and the commit
   count is 0.
 - A redirect or flush names a live, uncommitted block.
-- The commit count does not exceed the uncommitted blocks.
+- The commit count does not exceed the uncommitted blocks, and a block end
+  or a flushed instruction taken at the decode port in cycle D is committed
+  or flushed in D+2 or later.
 - The cache answers each request with exactly one of hit, miss, nack and
   error in the next cycle, and never answers without a request.

@@ -1,0 +1,372 @@
+// Fetch target queue rules
+// Pointer distances are taken from the train pointer, which every other
+// pointer must lead by at most FTQ_ENTRIES.
+module rq_fe_ftq_chk #(
+    parameter FTQ_ENTRIES = 32,
+    parameter PC_W = 40
+) (
+    clk,
+    rst_n,
+    rq_ftq_p1_valid,
+    rq_ftq_fetch_valid,
+    rq_ftq_fetch_adv,
+    rq_ftq_fetch_rewind,
+    rq_ftq_fetch_rewind_id,
+    rq_ftq_pd_valid,
+    rq_ftq_pd_id,
+    rq_bpu_fix_valid,
+    rq_bpu_fix_flush,
+    rq_bpu_fix_early,
+    rq_bpu_fix_id,
+    rq_bpu_fix_slot,
+    rq_ftq_commit,
+    rq_ftq_tr_valid,
+    rq_ftq_tr_fields,
+    rq_ftq_tr_pop,
+    rq_ftq_pf_valid,
+    rq_ftq_pf_line,
+    rq_ftq_count,
+    rq_ftq_predict,
+    rq_ftq_fetch,
+    rq_ftq_prefetch,
+    rq_ftq_commit_ptr,
+    rq_ftq_train,
+    rq_ftq_fix_start_slot,
+    rq_ftq_fix_fin_end,
+    rq_ftq_pf_hint
+);
+
+  `include "rq_fe_defs.vh"
+
+  localparam ID_W = $clog2(FTQ_ENTRIES);
+  localparam PTR_W = ID_W + 1;
+  localparam LINE_W = PC_W - RQ_FE_LINE_OFF_W;
+  localparam VPC_W = PC_W - 2;
+  localparam TR_W = 3 * VPC_W + 2 * RQ_FE_SLOT_W + 3 + RQ_FE_HIST_W + RQ_FE_SLOTS +
+      RQ_FE_SLOTS * (RQ_FE_BTB_WAY_W + 2 * RQ_FE_TYPE_W + RQ_FE_META_W);
+
+  input logic clk;
+  input logic rst_n;
+  input logic rq_ftq_p1_valid;
+  input logic rq_ftq_fetch_valid;
+  input logic rq_ftq_fetch_adv;
+  input logic rq_ftq_fetch_rewind;
+  input logic [ID_W-1:0] rq_ftq_fetch_rewind_id;
+  input logic rq_ftq_pd_valid;
+  input logic [ID_W-1:0] rq_ftq_pd_id;
+  input logic rq_bpu_fix_valid;
+  input logic rq_bpu_fix_flush;
+  input logic rq_bpu_fix_early;
+  input logic [ID_W-1:0] rq_bpu_fix_id;
+  input logic [RQ_FE_SLOT_W-1:0] rq_bpu_fix_slot;
+  input logic [RQ_FE_CMT_W-1:0] rq_ftq_commit;
+  input logic rq_ftq_tr_valid;
+  input logic [TR_W-1:0] rq_ftq_tr_fields;
+  input logic rq_ftq_tr_pop;
+  input logic rq_ftq_pf_valid;
+  input logic [LINE_W-1:0] rq_ftq_pf_line;
+  input logic [PTR_W-1:0] rq_ftq_count;
+  input logic [PTR_W-1:0] rq_ftq_predict;
+  input logic [PTR_W-1:0] rq_ftq_fetch;
+  input logic [PTR_W-1:0] rq_ftq_prefetch;
+  input logic [PTR_W-1:0] rq_ftq_commit_ptr;
+  input logic [PTR_W-1:0] rq_ftq_train;
+  input logic [RQ_FE_SLOT_W-1:0] rq_ftq_fix_start_slot;
+  input logic [RQ_FE_SLOT_W-1:0] rq_ftq_fix_fin_end;
+  input logic rq_ftq_pf_hint;
+
+  // distances
+  logic [PTR_W-1:0] live;
+  logic [PTR_W-1:0] committed;
+  logic [PTR_W-1:0] fetched;
+  logic [PTR_W-1:0] prefetched;
+  logic [PTR_W-1:0] uncommitted;
+  logic [PTR_W-1:0] fix_from_train;
+  logic [PTR_W-1:0] fix_from_commit;
+  logic [PTR_W-1:0] rewind_from_train;
+  logic [PTR_W-1:0] pd_from_train;
+
+  function automatic logic [PTR_W-1:0] id_distance(input logic [ID_W-1:0] id,
+                                                   input logic [ID_W-1:0] base);
+    id_distance = {1'b0, ID_W'(id - base)};
+  endfunction
+
+  assign live = rq_ftq_predict - rq_ftq_train;
+  assign committed = rq_ftq_commit_ptr - rq_ftq_train;
+  assign fetched = rq_ftq_fetch - rq_ftq_train;
+  assign prefetched = rq_ftq_prefetch - rq_ftq_train;
+  assign uncommitted = rq_ftq_predict - rq_ftq_commit_ptr;
+  assign fix_from_train = id_distance(rq_bpu_fix_id, rq_ftq_train[ID_W-1:0]);
+  assign fix_from_commit = id_distance(rq_bpu_fix_id, rq_ftq_commit_ptr[ID_W-1:0]);
+  assign rewind_from_train = id_distance(rq_ftq_fetch_rewind_id, rq_ftq_train[ID_W-1:0]);
+  assign pd_from_train = id_distance(rq_ftq_pd_id, rq_ftq_train[ID_W-1:0]);
+
+  // blocks requested or hinted since P1 wrote them
+  logic [FTQ_ENTRIES-1:0] requested;
+  logic [FTQ_ENTRIES-1:0] hinted;
+  logic hint_seen;
+  logic [LINE_W-1:0] last_hint;
+  logic first_cycle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      requested <= '0;
+      hinted <= '0;
+      hint_seen <= 1'b0;
+      last_hint <= '0;
+      first_cycle <= 1'b1;
+    end else begin
+      first_cycle <= 1'b0;
+      if (rq_ftq_p1_valid && !rq_bpu_fix_valid) begin
+        requested[rq_ftq_predict[ID_W-1:0]] <= 1'b0;
+        hinted[rq_ftq_predict[ID_W-1:0]] <= 1'b0;
+      end
+      if (rq_ftq_fetch_adv && !rq_ftq_fetch_rewind && !rq_bpu_fix_valid) begin
+        requested[rq_ftq_fetch[ID_W-1:0]] <= 1'b1;
+      end
+      if (rq_ftq_pf_hint) begin
+        hinted[rq_ftq_prefetch[ID_W-1:0]] <= 1'b1;
+      end
+      if (rq_ftq_pf_valid) begin
+        hint_seen <= 1'b1;
+        last_hint <= rq_ftq_pf_line;
+      end
+    end
+  end
+
+  // reset values
+  a_reset_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_cycle |-> rq_ftq_predict == '0 && rq_ftq_fetch == '0 && rq_ftq_prefetch == '0 &&
+      rq_ftq_commit_ptr == '0 && rq_ftq_train == '0 && !rq_ftq_pf_valid)
+  else $error("FTQ pointers or prefetch hint not reset");
+
+  // pointer order
+  a_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_ftq_count == live && live <= PTR_W'(FTQ_ENTRIES))
+  else $error("FTQ holds %0d live entries, count %0d", $sampled(live), $sampled(rq_ftq_count));
+
+  a_commit_order :
+  assert property (@(posedge clk) disable iff (!rst_n) committed <= live)
+  else
+    $error(
+        "commit pointer %0d outside train %0d to predict %0d",
+        $sampled(
+            rq_ftq_commit_ptr
+        ),
+        $sampled(
+            rq_ftq_train
+        ),
+        $sampled(
+            rq_ftq_predict
+        )
+    );
+
+  a_fetch_order :
+  assert property (@(posedge clk) disable iff (!rst_n) fetched <= prefetched && prefetched <= live)
+  else
+    $error(
+        "fetch %0d and prefetch %0d out of order with train %0d and predict %0d",
+        $sampled(
+            rq_ftq_fetch
+        ),
+        $sampled(
+            rq_ftq_prefetch
+        ),
+        $sampled(
+            rq_ftq_train
+        ),
+        $sampled(
+            rq_ftq_predict
+        )
+    );
+
+  a_fetch_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_ftq_fetch_valid == (rq_ftq_fetch != rq_ftq_predict))
+  else $error("fetch valid %b disagrees with the pointers", $sampled(rq_ftq_fetch_valid));
+
+  a_tr_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_ftq_tr_valid == (rq_ftq_train != rq_ftq_commit_ptr))
+  else $error("training valid %b disagrees with the pointers", $sampled(rq_ftq_tr_valid));
+
+  // P1 write
+  a_p1_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_ftq_p1_valid |-> live < PTR_W'(FTQ_ENTRIES))
+  else $error("P1 write to a full FTQ");
+
+  a_p1_not_with_fix :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rq_ftq_p1_valid && rq_bpu_fix_valid))
+  else $error("P1 write in the apply cycle of a fix of block %0d", $sampled(rq_bpu_fix_id));
+
+  // fetch port
+  a_adv_has_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_ftq_fetch_adv && !rq_ftq_fetch_rewind |-> rq_ftq_fetch_valid || rq_ftq_p1_valid)
+  else $error("fetch pointer stepped past the predict pointer");
+
+  a_adv_not_in_fix :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rq_ftq_fetch_adv && rq_bpu_fix_valid))
+  else $error("fetch request in the apply cycle of a fix");
+
+  a_rewind_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_ftq_fetch_rewind |-> rewind_from_train < live)
+  else $error("fetch rewound to block %0d, which is not live", $sampled(rq_ftq_fetch_rewind_id));
+
+  a_pd_live :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_ftq_pd_valid |-> pd_from_train < live)
+  else $error("predecode write to block %0d, which is not live", $sampled(rq_ftq_pd_id));
+
+  // fix bus
+  a_fix_backend_uncommitted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_bpu_fix_valid && !rq_bpu_fix_early |-> fix_from_commit < uncommitted)
+  else
+    $error(
+        "backend fix of block %0d outside commit %0d to predict %0d",
+        $sampled(
+            rq_bpu_fix_id
+        ),
+        $sampled(
+            rq_ftq_commit_ptr
+        ),
+        $sampled(
+            rq_ftq_predict
+        )
+    );
+
+  a_fix_early_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_bpu_fix_valid && rq_bpu_fix_early |-> fix_from_train < live)
+  else $error("early redirect of block %0d, which is not live", $sampled(rq_bpu_fix_id));
+
+  a_fix_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_bpu_fix_valid |=> rq_ftq_fetch == rq_ftq_predict && rq_ftq_prefetch == rq_ftq_predict)
+  else $error("fetch or prefetch pointer not at the predict pointer after a fix");
+
+  a_flush_commits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_bpu_fix_valid && rq_bpu_fix_flush |=> rq_ftq_commit_ptr == rq_ftq_predict)
+  else $error("commit pointer not at the predict pointer after a flush");
+
+  a_fix_slot_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_bpu_fix_valid |-> rq_bpu_fix_slot >= rq_ftq_fix_start_slot &&
+      rq_bpu_fix_slot <= rq_ftq_fix_fin_end)
+  else
+    $error(
+        "fix at slot %0d of block %0d, which spans slots %0d to %0d",
+        $sampled(
+            rq_bpu_fix_slot
+        ),
+        $sampled(
+            rq_bpu_fix_id
+        ),
+        $sampled(
+            rq_ftq_fix_start_slot
+        ),
+        $sampled(
+            rq_ftq_fix_fin_end
+        )
+    );
+
+  // commit and training
+  a_commit_count :
+  assert property (@(posedge clk) disable iff (!rst_n) PTR_W'(rq_ftq_commit) <= uncommitted)
+  else
+    $error(
+        "commit of %0d blocks with %0d uncommitted", $sampled(rq_ftq_commit), $sampled(uncommitted)
+    );
+
+  a_tr_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_ftq_tr_pop |-> rq_ftq_tr_valid)
+  else $error("training pop with no committed block");
+
+  a_tr_known :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_ftq_tr_valid |-> !$isunknown(
+      rq_ftq_tr_fields
+  ))
+  else $error("training fields of block %0d unknown", $sampled(rq_ftq_train[ID_W-1:0]));
+
+  // prefetch
+  a_hint_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_ftq_pf_hint |-> !hinted[rq_ftq_prefetch[ID_W-1:0]])
+  else $error("block %0d hinted twice", $sampled(rq_ftq_prefetch[ID_W-1:0]));
+
+  a_hint_not_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_ftq_pf_hint |-> !requested[rq_ftq_prefetch[ID_W-1:0]])
+  else $error("block %0d hinted after fetch requested it", $sampled(rq_ftq_prefetch[ID_W-1:0]));
+
+  a_hint_new_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_ftq_pf_valid && hint_seen |-> rq_ftq_pf_line != last_hint)
+  else $error("line %h hinted twice in a row", $sampled(rq_ftq_pf_line));
+
+  a_hint_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rq_ftq_pf_valid))
+  else $error("prefetch valid unknown");
+
+  a_hint_line_known :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_ftq_pf_valid |-> !$isunknown(
+      rq_ftq_pf_line
+  ))
+  else $error("prefetch line unknown");
+
+endmodule
+
+bind rq_fe_ftq rq_fe_ftq_chk #(
+    .FTQ_ENTRIES(FTQ_ENTRIES),
+    .PC_W(PC_W)
+) u_ftq_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rq_ftq_p1_valid(rq_ftq_p1_valid),
+    .rq_ftq_fetch_valid(rq_ftq_fetch_valid),
+    .rq_ftq_fetch_adv(rq_ftq_fetch_adv),
+    .rq_ftq_fetch_rewind(rq_ftq_fetch_rewind),
+    .rq_ftq_fetch_rewind_id(rq_ftq_fetch_rewind_id),
+    .rq_ftq_pd_valid(rq_ftq_pd_valid),
+    .rq_ftq_pd_id(rq_ftq_pd_id),
+    .rq_bpu_fix_valid(rq_bpu_fix_valid),
+    .rq_bpu_fix_flush(rq_bpu_fix_flush),
+    .rq_bpu_fix_early(rq_bpu_fix_early),
+    .rq_bpu_fix_id(rq_bpu_fix_id),
+    .rq_bpu_fix_slot(rq_bpu_fix_slot),
+    .rq_ftq_commit(rq_ftq_commit),
+    .rq_ftq_tr_valid(rq_ftq_tr_valid),
+    .rq_ftq_tr_fields({
+      rq_ftq_tr_start,
+      rq_ftq_tr_oor,
+      rq_ftq_tr_pred_end,
+      rq_ftq_tr_pred_taken,
+      rq_ftq_tr_pred_target,
+      rq_ftq_tr_hist_idx,
+      rq_ftq_tr_btb_hit,
+      rq_ftq_tr_btb_way,
+      rq_ftq_tr_btb_type,
+      rq_ftq_tr_meta,
+      rq_ftq_tr_pd_type,
+      rq_ftq_tr_fin_end,
+      rq_ftq_tr_fin_taken,
+      rq_ftq_tr_fin_target
+    }),
+    .rq_ftq_tr_pop(rq_ftq_tr_pop),
+    .rq_ftq_pf_valid(rq_ftq_pf_valid),
+    .rq_ftq_pf_line(rq_ftq_pf_line),
+    .rq_ftq_count(rq_ftq_count),
+    .rq_ftq_predict(rq_ftq_predict_q),
+    .rq_ftq_fetch(rq_ftq_fetch_q),
+    .rq_ftq_prefetch(rq_ftq_prefetch_q),
+    .rq_ftq_commit_ptr(rq_ftq_commit_q),
+    .rq_ftq_train(rq_ftq_train_q),
+    .rq_ftq_fix_start_slot(rq_ftq_fix_start_slot),
+    .rq_ftq_fix_fin_end(rq_ftq_fin_end_q[rq_bpu_fix_id*RQ_FE_SLOT_W+:RQ_FE_SLOT_W]),
+    .rq_ftq_pf_hint(rq_ftq_pf_hint)
+);
