@@ -55,7 +55,7 @@ LINT_WAIVERS := dv/lint/waivers.vlt
 
 # unit testbenches: name, file list, top, modules started at random
 # A unit testbench passes with "TEST <top> PASS" in its log.
-UNITS := fl fl16 iqsel iqsel_split fwd ram
+UNITS := fl fl16 iqsel iqsel_split fwd ram fe_tage fe_btb
 UNIT_LIST_fl := dv/unit/fl.f
 UNIT_TOP_fl := tb_fl
 UNIT_DUT_fl := rq_fl
@@ -76,6 +76,12 @@ UNIT_DUT_fwd := rq_lsu_fwd
 UNIT_LIST_ram := dv/ram/ram.f
 UNIT_TOP_ram := tb_ram
 UNIT_DUT_ram := rq_ram_sp
+UNIT_LIST_fe_tage := dv/fe/unit/tage.f
+UNIT_TOP_fe_tage := tb_tage
+UNIT_DUT_fe_tage := rq_fe_tage rq_fe_tage_table rq_ram_sp
+UNIT_LIST_fe_btb := dv/fe/unit/btb.f
+UNIT_TOP_fe_btb := tb_btb
+UNIT_DUT_fe_btb := rq_fe_btb rq_ram_sp
 
 # synthesis settings for the ASAP7 slow corner
 SYNTH_BUILD = $(if $(filter $(OTHER_BLOCKS),$(BLOCK)),$(BLOCK),$(BUILD))

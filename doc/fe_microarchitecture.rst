@@ -160,7 +160,7 @@ update) and the T0 array.
    * - ``rq_tage_ev_write``, ``rq_tage_ev_alloc``, ``rq_tage_ev_alloc_fail``, ``rq_tage_ev_clear``
      - out
      - 1 each
-     - in the apply cycle
+     - in the apply cycle; ``rq_tage_ev_write`` when a row was written (a new row differs from the row read)
 
 rq_fe_btb
 ~~~~~~~~~
