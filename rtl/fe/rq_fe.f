@@ -7,6 +7,7 @@ rtl/fe/rq_fe_ubtb.v
 rtl/fe/rq_fe_ras.v
 rtl/fe/rq_fe_ftq.v
 rtl/fe/rq_fe_bpu.v
+rtl/fe/rq_fe_ifu_pd.v
 rtl/fe/rq_fe_ifu.v
 rtl/fe/rq_fe_ibuf.v
 rtl/fe/rq_fe.v
