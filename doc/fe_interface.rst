@@ -328,7 +328,7 @@ reaches an output in the same cycle.
      - a block was trained
    * - ``rq_fe_ev_array_write``
      - 1
-     - a training cycle wrote at least one array
+     - a training write cycle, which holds the arrays whether or not a row changes
    * - ``rq_fe_ev_alloc``
      - 1
      - a TAGE entry was allocated
@@ -399,8 +399,9 @@ walk, a training write, a training read, or the P0 read. The walk comes
 first, then a training write, then the P0 read of the first block after a
 redirect or flush, then a training read, then any other P0 read. Training
 reads and writes take every array at once, so P0 does not read in those
-cycles. Training starts no read in a cycle in which P0 is to read the first
-block after a redirect or flush.
+cycles. Training starts no read in a cycle in which P0 reads the first block
+after a redirect or flush. When P0 cannot read that block for want of FTQ
+room, training goes ahead, so the FTQ drains.
 
 Global history
 ~~~~~~~~~~~~~~
@@ -415,7 +416,9 @@ before that block.
 A block's arrays are indexed with the history before the previous block
 (one block behind). The P0 read uses ``G`` when a block is in P1 in the same
 cycle and ``Gp`` when P1 is empty. In the cycle a redirect or flush is
-applied, P0 uses the history that the fix gives to ``Gp`` (below).
+applied, P0 uses the history that the fix gives to ``Gp`` (below). The state
+rule decides in every case, so the first block after a flush that drops a
+block is indexed with the history before the dropped block.
 
 Each FTQ entry keeps the history its block was indexed with (``index
 history``) and ``G`` as it was before the block (``history before``).
@@ -596,8 +599,8 @@ then applies the action of the redirected instruction's predecoded type
 When a block is trained its action is applied to the committed stack: a pop
 steps ``cp`` down, a push steps ``cp`` up and writes the address there, a pop
 then push writes the address at ``cp``. In the same cycle every reference to
-the block's push (the top, checkpoints and links) becomes that committed
-position.
+the block's push (the top, checkpoints and links, including those written in
+that cycle by P1 or a redirect) becomes that committed position.
 
 FTQ and the backend
 -------------------
@@ -627,7 +630,7 @@ Redirect
 A redirect carries a block id, a slot, the resolved direction and the next
 PC, for a branch or jump that was mispredicted. It must name a live,
 uncommitted block and a slot from the block's start slot to its final end
-slot that has been presented at the decode port. The redirect is registered,
+slot whose instruction was taken at the decode port in an earlier cycle. The redirect is registered,
 and in the next cycle (the *apply cycle*):
 
 - The block's final end slot becomes the slot, its final direction the
@@ -645,8 +648,9 @@ and in the next cycle (the *apply cycle*):
 - The return stack is restored as above.
 - P0 reads the next PC in the apply cycle, so with a cache hit the first
   instruction of the new path is at the decode port four cycles after the
-  redirect arrived (C+4). When a training write is due in the apply cycle,
-  P0 reads one cycle later (C+5). When the FTQ has no room after the redirect,
+  redirect arrived (C+4). When a training write cycle falls in the apply
+  cycle (``rq_fe_ev_array_write`` is 1 there), P0 reads one cycle later
+  (C+5). When the FTQ has no room after the redirect,
   P0 waits for training.
 - From then on the redirected instruction ends its block.
 
@@ -680,7 +684,9 @@ must not exceed the uncommitted blocks whose ends have been presented. A
 block end is committed, and an instruction is flushed, no earlier than the
 second cycle after the cycle in which it was taken at the decode port, so an
 early redirect of a block (applied in the cycle after the block's
-instructions can first be taken) always comes before its commit.
+instructions can first be taken) always comes before its commit. A block
+that is redirected is committed no earlier than the cycle after the
+redirect arrived.
 
 Training
 ~~~~~~~~
@@ -732,8 +738,9 @@ is not requested, and is delivered in the same way as an error, one cycle
 after fetch reaches it. P0 then stops until a redirect or flush. Its
 decode PC is the low ``PC_W`` bits of the PC.
 
-A redirect or flush drops a wait for a refill, and a later refill of that
-line is ignored.
+A redirect or flush drops a wait for a refill. A refill seen while fetch is
+not waiting has no effect, and a wait accepts a refill of its line seen in
+its miss cycle or later.
 
 Early redirect
 ~~~~~~~~~~~~~~
@@ -790,7 +797,8 @@ Prefetch
 The prefetch port hints the line of each FTQ block that fetch has not yet
 requested, in order, one block a cycle. A block whose line equals the last
 line hinted is skipped (in its cycle). The hints follow the FTQ after a
-redirect or flush. Hints are never repeated for a block.
+redirect or flush, and the last line hinted is kept across them.
+Out-of-range blocks are not hinted. Hints are never repeated for a block.
 
 When events meet
 ----------------
@@ -819,7 +827,7 @@ When events meet
    * - refill notification of the line in the cycle its miss is answered
      - fetch requests again in the next cycle
    * - redirect or flush while fetch waits for a refill
-     - the wait is dropped and a later refill of that line is ignored
+     - the wait is dropped, and a refill of that line has no effect unless a new wait for it has begun
    * - commit of a block and a redirect of a younger one
      - both apply
    * - commit count and a flush
@@ -841,6 +849,7 @@ These are checked by assertions in the testbench and the RTL's checkers.
 - A redirect or flush names a live, uncommitted block.
 - The commit count does not exceed the uncommitted blocks, and a block end
   or a flushed instruction taken at the decode port in cycle D is committed
-  or flushed in D+2 or later.
+  or flushed in D+2 or later. A block redirected in cycle C is committed in
+  C+1 or later.
 - The cache answers each request with exactly one of hit, miss, nack and
   error in the next cycle, and never answers without a request.
