@@ -735,8 +735,14 @@ answer is discarded, and fetch rewinds to A.
 A block whose PC is out of range (from the reset PC, a redirect, a flush or a
 predecode target) is predicted as a one-instruction block at its start slot,
 is not requested, and is delivered in the same way as an error, one cycle
-after fetch reaches it. P0 then stops until a redirect or flush. Its
+after fetch reaches it (fetch reaches it only with queue room, as for a
+request). P0 then stops until a redirect or flush. Its
 decode PC is the low ``PC_W`` bits of the PC.
+
+Next PCs formed inside the front end from a PC in range (the next chunk, a
+return address, PC + 4) wrap modulo ``2^PC_W``, and targets are held in
+``PC_W - 2`` bits, so an out-of-range final target trains the BTB with its low
+bits. Code must therefore not run into the last chunk of the PC range.
 
 A redirect or flush drops a wait for a refill. A refill seen while fetch is
 not waiting has no effect, and a wait accepts a refill of its line seen in
