@@ -284,7 +284,7 @@ reaches an output in the same cycle.
      - ``PC_W - 6``
      - line address of the hint
 
-.. list-table:: Performance events, each 1 for one cycle per event
+.. list-table:: Performance events, each 1 for one cycle per event, in the cycle after the event (walk stalls in the walk cycle itself)
    :header-rows: 1
 
    * - Port
@@ -605,8 +605,9 @@ that cycle by P1 or a redirect) becomes that committed position.
 FTQ and the backend
 -------------------
 
-Every block predicted in P1 is written to the FTQ. An entry is freed when it
-is trained. P0 reads only when the number of live entries plus one for a
+Every block predicted in P1 is written to the FTQ. An entry is freed in the
+first cycle of its training, when training takes the block's data into
+registers of its own. P0 reads only when the number of live entries plus one for a
 block in P1 plus one is at most ``FTQ_ENTRIES``.
 
 Each entry has a *final* end slot, direction at the end and target. At
@@ -649,7 +650,7 @@ and in the next cycle (the *apply cycle*):
 - P0 reads the next PC in the apply cycle, so with a cache hit the first
   instruction of the new path is at the decode port four cycles after the
   redirect arrived (C+4). When a training write cycle falls in the apply
-  cycle (``rq_fe_ev_array_write`` is 1 there), P0 reads one cycle later
+  cycle C+1 (``rq_fe_ev_array_write`` is 1 in C+2), P0 reads one cycle later
   (C+5). When the FTQ has no room after the redirect,
   P0 waits for training.
 - From then on the redirected instruction ends its block.
@@ -739,10 +740,10 @@ after fetch reaches it (fetch reaches it only with queue room, as for a
 request). P0 then stops until a redirect or flush. Its
 decode PC is the low ``PC_W`` bits of the PC.
 
-Next PCs formed inside the front end from a PC in range (the next chunk, a
-return address, PC + 4) wrap modulo ``2^PC_W``, and targets are held in
+A next chunk or a PC + 4 past the top of the range is out of range too. A
+return address (call PC + 4) wraps modulo ``2^PC_W``, and targets are held in
 ``PC_W - 2`` bits, so an out-of-range final target trains the BTB with its low
-bits. Code must therefore not run into the last chunk of the PC range.
+bits. Code should therefore not run into the last chunk of the PC range.
 
 A redirect or flush drops a wait for a refill. A refill seen while fetch is
 not waiting has no effect, and a wait accepts a refill of its line seen in

@@ -6,6 +6,8 @@ rtl/fe/rq_fe_btb.v
 rtl/fe/rq_fe_ubtb.v
 rtl/fe/rq_fe_ras.v
 rtl/fe/rq_fe_ftq.v
+rtl/fe/rq_fe_bpu_hash.v
+rtl/fe/rq_fe_bpu_train.v
 rtl/fe/rq_fe_bpu.v
 rtl/fe/rq_fe_ifu_pd.v
 rtl/fe/rq_fe_ifu.v
