@@ -323,13 +323,23 @@ LSU_SEARCH_PATHS := \
 	load_address rq_lsu_ld_base* u_ld/* u_ld/* \
 	store_address rq_lsu_st_base* u_st/* u_sq/*
 
-# The fetch front end keeps its predictor, queue, fetch and buffer units.
-# FE_NAMED_PATHS takes the same four fields per path as LSU_SEARCH_PATHS.
-# Placeholder: the paths are filled in once the front end's RTL exists, and
-# until then synthesis of BLOCK=fe fails, so that no report section is
-# silently missing.
+# The fetch front end keeps its predictor, queue, fetch and buffer units, for
+# the reports of the override (array data to the P0 PC register and to the
+# drop of P0's read), the fix (registered backend redirect through the FTQ
+# read to the BTB address pins), the early redirect (F3 compare to its
+# register), predecode (cache data to the instruction queue), training
+# (training registers through TAGE's decision) and the decode port (ready to
+# the queue pointers). FE_NAMED_PATHS takes the same four fields per path as
+# LSU_SEARCH_PATHS.
 FE_KEEP := rq_fe_bpu rq_fe_tage rq_fe_btb rq_fe_ubtb rq_fe_ras rq_fe_ftq rq_fe_ifu rq_fe_ibuf
-FE_NAMED_PATHS :=
+FE_NAMED_PATHS := \
+	override u_tage/* u_bpu/* u_bpu/rq_bpu_p0_pc_q* \
+	override_drop u_tage/* u_bpu/* u_bpu/rq_bpu_p1_valid_q* \
+	fix u_bpu/rq_bpu_bk* u_ftq/* u_btb/* \
+	early_redirect u_ifu/* u_ifu/* u_ifu/rq_ifu_er_* \
+	predecode rq_fe_ic_rsp_data* u_ifu/* u_ibuf/* \
+	training u_bpu/* u_tage/* u_bpu/* \
+	decode rq_fe_dec_ready u_ibuf/* u_ibuf/*
 
 synth:
 	@mkdir -p $(SYNTH_DIR)
