@@ -28,6 +28,11 @@ $(PROG_OUT)/%.trace: $(PROG_OUT)/%.elf dv/tests/trace.py
 
 .PRECIOUS: $(PROG_OUT)/%.elf
 
+# Memory image of the program for the fetch front end's cache model.
+progs: $(PROGS:%=$(PROG_OUT)/%.hex)
+$(PROG_OUT)/%.hex: $(PROG_OUT)/%.elf
+	$(RV_PREFIX)objcopy -O verilog $< $@
+
 # Replays every trace on the package's models alone, without the block.
 .PHONY: progs-check
 progs-check: progs
