@@ -655,9 +655,9 @@ and in the next cycle (the *apply cycle*):
   P0 waits for training.
 - From then on the redirected instruction ends its block.
 
-The backend sends no redirect for an instruction younger than an earlier
-redirect or flush, but may send one for an older instruction later (out of
-order).
+The backend sends no redirect for an instruction that an earlier redirect or
+flush dropped, but may send one for an instruction older than an earlier
+redirect's later (out of order).
 
 Flush
 ~~~~~
