@@ -413,8 +413,6 @@ module rq_lsu_lq (
   assign rq_lq_evt_fence_hold = |rq_lq_fence_wait;
 
   // read port A
-  wire [BYTES-1:0] rq_lq_a_bytes = rq_lq_bytes_q[rq_ld_a_idx*BYTES+:BYTES];
-
   assign rq_lq_a_rob_id = rq_lq_rob_id_q[rq_ld_a_idx*ROB_ID_W+:ROB_ID_W];
   assign rq_lq_a_sb = rq_lq_sb_q[rq_ld_a_idx*SQ_PTR_W+:SQ_PTR_W];
   assign rq_lq_a_addr = rq_lq_addr_q[rq_ld_a_idx*PADDR_W+:PADDR_W];
@@ -423,14 +421,23 @@ module rq_lsu_lq (
   assign rq_lq_a_mask = rq_lq_mask_q[rq_ld_a_idx*MASK_W+:MASK_W];
 
   // The size is not stored. A retried pass is naturally aligned, so its byte
-  // mask gives it back.
+  // mask gives it back. Every entry decodes its own, which keeps the decode
+  // off the path from the retry pick through the read to the M registers.
+  reg [LQ_ENTRIES*RQ_LSU_SIZE_W-1:0] rq_lq_size;
+  reg [BYTES-1:0] rq_lq_entry_bytes;
+
   always @(*) begin
-    if (&rq_lq_a_bytes) rq_lq_a_size = RQ_LSU_SIZE_D;
-    else if ((rq_lq_a_bytes == 8'h0f) || (rq_lq_a_bytes == 8'hf0)) rq_lq_a_size = RQ_LSU_SIZE_W4;
-    else if ((rq_lq_a_bytes == 8'h03) || (rq_lq_a_bytes == 8'h0c) ||
-             (rq_lq_a_bytes == 8'h30) || (rq_lq_a_bytes == 8'hc0))
-      rq_lq_a_size = RQ_LSU_SIZE_H;
-    else rq_lq_a_size = RQ_LSU_SIZE_B;
+    for (entry = 0; entry < LQ_ENTRIES; entry = entry + 1) begin
+      rq_lq_entry_bytes = rq_lq_bytes_q[entry*BYTES+:BYTES];
+      if (&rq_lq_entry_bytes) rq_lq_size[entry*RQ_LSU_SIZE_W+:RQ_LSU_SIZE_W] = RQ_LSU_SIZE_D;
+      else if ((rq_lq_entry_bytes == 8'h0f) || (rq_lq_entry_bytes == 8'hf0))
+        rq_lq_size[entry*RQ_LSU_SIZE_W+:RQ_LSU_SIZE_W] = RQ_LSU_SIZE_W4;
+      else if ((rq_lq_entry_bytes == 8'h03) || (rq_lq_entry_bytes == 8'h0c) ||
+               (rq_lq_entry_bytes == 8'h30) || (rq_lq_entry_bytes == 8'hc0))
+        rq_lq_size[entry*RQ_LSU_SIZE_W+:RQ_LSU_SIZE_W] = RQ_LSU_SIZE_H;
+      else rq_lq_size[entry*RQ_LSU_SIZE_W+:RQ_LSU_SIZE_W] = RQ_LSU_SIZE_B;
+    end
+    rq_lq_a_size = rq_lq_size[rq_ld_a_idx*RQ_LSU_SIZE_W+:RQ_LSU_SIZE_W];
   end
 
   // new load's destination and sign

@@ -56,6 +56,7 @@ module rq_lsu_sq (
   localparam XLEN = RQ_LSU_XLEN;
   localparam MASK_W = RQ_LSU_NUM_CKPT;
   localparam BYTES = RQ_LSU_DW_BYTES;
+  localparam RANK_W = $clog2(SLOTS);
 
   localparam [MASK_W-1:0] MASK_ONE = 1;
   localparam integer FREE_AFTER_BUNDLE = SQ_ENTRIES - SLOTS;
@@ -75,7 +76,11 @@ module rq_lsu_sq (
   input wire [SLOTS*RQ_LSU_KIND_W-1:0] rq_lsu_alloc_kind;
   input wire [SLOTS*ROB_ID_W-1:0] rq_lsu_alloc_rob_id;
   input wire [SLOTS*MASK_W-1:0] rq_lsu_alloc_mask;
+  // Entries find their slot by the store's rank and their distance from the
+  // tail, so the slot pointers are not read here.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [SLOTS*SQ_PTR_W-1:0] rq_slot_sq_ptr;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [SLOTS*LQ_PTR_W-1:0] rq_slot_lq_ptr;
 
   // commit and pointers
@@ -108,6 +113,7 @@ module rq_lsu_sq (
   output wire [SQ_ENTRIES*XLEN-1:0] rq_sq_data;
 
   integer slot;
+  integer rank;
   integer entry;
 
   // entries from one pointer up to another in ring order
@@ -187,11 +193,54 @@ module rq_lsu_sq (
     end
   end
 
+  // bundle stores by rank
+  // A store's rank is the number of stores in the older slots of the bundle,
+  // from the kinds alone as in the slot positions. The store of rank r takes
+  // the entry r places past the registered tail, so the late kinds pick the
+  // fields once for each rank, and each entry then picks a rank by its own
+  // distance from the tail, which is known early. That keeps the per-entry
+  // pointer compares off the path from the kinds to the entry writes.
+  reg [SLOTS*RANK_W-1:0] rq_sq_slot_rank;
+  reg [RANK_W-1:0] rq_sq_older_stores;
+
+  always @(*) begin
+    rq_sq_older_stores = {RANK_W{1'b0}};
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      rq_sq_slot_rank[slot*RANK_W+:RANK_W] = rq_sq_older_stores;
+      rq_sq_older_stores = rq_sq_older_stores + {{(RANK_W - 1) {1'b0}},
+          rq_lsu_alloc_kind[slot*RQ_LSU_KIND_W+:RQ_LSU_KIND_W] == RQ_LSU_KIND_STORE};
+    end
+  end
+
+  reg [SLOTS-1:0] rq_sq_rank_valid;
+  reg [SLOTS*MASK_W-1:0] rq_sq_rank_mask;
+  reg [SLOTS*ROB_ID_W-1:0] rq_sq_rank_rob_id;
+  reg [SLOTS*LQ_PTR_W-1:0] rq_sq_rank_lb;
+
+  always @(*) begin
+    for (rank = 0; rank < SLOTS; rank = rank + 1) begin
+      rq_sq_rank_valid[rank] = 1'b0;
+      rq_sq_rank_mask[rank*MASK_W+:MASK_W] = {MASK_W{1'b0}};
+      rq_sq_rank_rob_id[rank*ROB_ID_W+:ROB_ID_W] = {ROB_ID_W{1'b0}};
+      rq_sq_rank_lb[rank*LQ_PTR_W+:LQ_PTR_W] = {LQ_PTR_W{1'b0}};
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        if (rq_sq_slot_store[slot] &&
+            rq_sq_slot_rank[slot*RANK_W+:RANK_W] == rank[RANK_W-1:0]) begin
+          rq_sq_rank_valid[rank] = 1'b1;
+          rq_sq_rank_mask[rank*MASK_W+:MASK_W] = rq_lsu_alloc_mask[slot*MASK_W+:MASK_W];
+          rq_sq_rank_rob_id[rank*ROB_ID_W+:ROB_ID_W] = rq_lsu_alloc_rob_id[slot*ROB_ID_W+:ROB_ID_W];
+          rq_sq_rank_lb[rank*LQ_PTR_W+:LQ_PTR_W] = rq_slot_lq_ptr[slot*LQ_PTR_W+:LQ_PTR_W];
+        end
+      end
+    end
+  end
+
   // allocation writes
   // Every store slot writes its entry, even one that a mispredict or flush
   // drops in the same cycle, which keeps the branch inputs off the write
   // enables. Such an entry stays free, because a bundle is taken only with
   // four entries free and the tail does not move over it.
+  reg [SQ_IDX_W-1:0] rq_sq_entry_dist;
   reg [SQ_ENTRIES-1:0] rq_sq_alloc_hit;
   reg [SQ_ENTRIES*MASK_W-1:0] rq_sq_alloc_mask;
   reg [SQ_ENTRIES*ROB_ID_W-1:0] rq_sq_alloc_rob_id;
@@ -199,18 +248,17 @@ module rq_lsu_sq (
 
   always @(*) begin
     for (entry = 0; entry < SQ_ENTRIES; entry = entry + 1) begin
+      rq_sq_entry_dist = entry[SQ_IDX_W-1:0] - rq_sq_tail_q[SQ_IDX_W-1:0];
       rq_sq_alloc_hit[entry] = 1'b0;
       rq_sq_alloc_mask[entry*MASK_W+:MASK_W] = {MASK_W{1'b0}};
       rq_sq_alloc_rob_id[entry*ROB_ID_W+:ROB_ID_W] = {ROB_ID_W{1'b0}};
       rq_sq_alloc_lb[entry*LQ_PTR_W+:LQ_PTR_W] = {LQ_PTR_W{1'b0}};
-      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        if (rq_sq_slot_store[slot] &&
-            rq_slot_sq_ptr[slot*SQ_PTR_W+:SQ_IDX_W] == entry[SQ_IDX_W-1:0]) begin
-          rq_sq_alloc_hit[entry] = 1'b1;
-          rq_sq_alloc_mask[entry*MASK_W+:MASK_W] = rq_lsu_alloc_mask[slot*MASK_W+:MASK_W];
-          rq_sq_alloc_rob_id[entry*ROB_ID_W+:ROB_ID_W] =
-              rq_lsu_alloc_rob_id[slot*ROB_ID_W+:ROB_ID_W];
-          rq_sq_alloc_lb[entry*LQ_PTR_W+:LQ_PTR_W] = rq_slot_lq_ptr[slot*LQ_PTR_W+:LQ_PTR_W];
+      for (rank = 0; rank < SLOTS; rank = rank + 1) begin
+        if (rq_sq_entry_dist == rank[SQ_IDX_W-1:0]) begin
+          rq_sq_alloc_hit[entry] = rq_sq_rank_valid[rank];
+          rq_sq_alloc_mask[entry*MASK_W+:MASK_W] = rq_sq_rank_mask[rank*MASK_W+:MASK_W];
+          rq_sq_alloc_rob_id[entry*ROB_ID_W+:ROB_ID_W] = rq_sq_rank_rob_id[rank*ROB_ID_W+:ROB_ID_W];
+          rq_sq_alloc_lb[entry*LQ_PTR_W+:LQ_PTR_W] = rq_sq_rank_lb[rank*LQ_PTR_W+:LQ_PTR_W];
         end
       end
     end
