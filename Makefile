@@ -27,6 +27,11 @@ RTL_TOP_lsu := rq_lsu
 TB_LISTS_lsu := -f dv/lsu/checkers.f -f dv/lsu/tb.f
 TB_TOP_lsu := tb_lsu
 REGRESS_LIST_lsu := dv/lsu/regress.list
+# lsu4 runs the load-store unit's testbench with a 4-entry fence queue.
+RTL_LIST_lsu4 := $(RTL_LIST_lsu)
+RTL_TOP_lsu4 := $(RTL_TOP_lsu)
+TB_LISTS_lsu4 = $(TB_LISTS_lsu) $(call sim_param,FENCES=4)
+TB_TOP_lsu4 := $(TB_TOP_lsu)
 RTL_LIST_fe := rtl/fe/rq_fe.f
 RTL_TOP_fe := rq_fe
 TB_LISTS_fe := -f $(RAM_MODEL_LIST) -f dv/fe/checkers.f -f dv/fe/tb.f

@@ -45,13 +45,18 @@ oldest in program order.
      - store-queue entries, a power of two, at least 4
    * - ``FENCES``
      - 8
-     - fence-queue entries, a power of two, at least 4
+     - fence-queue entries, a power of two from 4 to 32
    * - ``PADDR_W``
      - 40
      - physical address bits
    * - ``ROB_ID_W``
      - 7
      - reorder-buffer id bits
+
+The fence queue has at least four entries because a bundle can hold four
+fences, and at most 32 because the kill count of a larger queue does not fit
+in the cycle at 400 MHz (64 entries missed by 2.5 ps in ``make synth BLOCK=lsu SYNTH_PARAMS=FENCES=64``).
+Elaboration stops on any other size.
 
 Below, ``LQ_IDX_W`` is log2(``LQ_ENTRIES``) and ``SQ_IDX_W`` is
 log2(``SQ_ENTRIES``). Destination tags are 7 bits, branch masks 16 bits and

@@ -102,6 +102,16 @@ module rq_lsu (
   localparam TAG_W = RQ_LSU_TAG_W;
   localparam BYTES = RQ_LSU_DW_BYTES;
 
+  // A fence queue outside 4 to 32 entries, or not a power of two, names a
+  // module that does not exist, so elaboration stops.
+  localparam FENCES_LEGAL = FENCES >= 4 && FENCES <= 32 && (FENCES & (FENCES - 1)) == 0;
+
+  generate
+    if (!FENCES_LEGAL) begin : g_fences_illegal
+      rq_lsu_fences_not_supported u_fences_not_supported ();
+    end
+  endgenerate
+
   input wire clk;
   input wire rst_n;
 

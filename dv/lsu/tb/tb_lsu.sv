@@ -3,6 +3,9 @@
 module tb_lsu;
   import rq_lsu_tb_pkg::*;
 
+  // fence-queue size of the unit and of the reference model
+  parameter FENCES = 8;
+
   bit clk;
   bit rst_n = 1;
 
@@ -105,7 +108,9 @@ module tb_lsu;
   bit [7:0] rq_tb_rw_mask;
   bit [63:0] rq_tb_rw_data;
 
-  rq_lsu u_dut (
+  rq_lsu #(
+      .FENCES(FENCES)
+  ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .rq_lsu_alloc_valid(rq_lsu_alloc_valid),
@@ -271,7 +276,9 @@ module tb_lsu;
       .rw_data(rq_tb_rw_data)
   );
 
-  rq_lsu_ref u_ref (
+  rq_lsu_ref #(
+      .FENCES(FENCES)
+  ) u_ref (
       .clk(clk),
       .rst_n(rst_n),
       .rq_lsu_alloc_valid(rq_lsu_alloc_valid),
