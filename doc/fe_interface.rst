@@ -420,7 +420,7 @@ applied, P0 uses the history that the fix gives to ``Gp`` (below). The state
 rule decides in every case, so the first block after a flush that drops a
 block is indexed with the history before the dropped block.
 
-Each FTQ entry keeps the history its block was indexed with (``index
+Both registers are 0 after reset. Each FTQ entry keeps the history its block was indexed with (``index
 history``) and ``G`` as it was before the block (``history before``).
 
 Hashes

@@ -2,8 +2,8 @@
 module tb_ram;
 
   logic clk = 1'b0;
-  logic [3:0] done;
-  int errors[4];
+  logic [4:0] done;
+  int errors[5];
 
   always #5 clk = ~clk;
 
@@ -54,6 +54,20 @@ module tb_ram;
       .clk(clk),
       .done(done[3]),
       .errors(errors[3])
+  );
+
+  // four fakeram_256x64 deep, so a wrong tile select reaches more than one
+  // other tile
+  tb_ram_run #(
+      .DEPTH(1024),
+      .WIDTH(64),
+      .MACRO("256x64"),
+      .TILE_ROWS(4),
+      .TILE_COLUMNS(1)
+  ) u_four_deep (
+      .clk(clk),
+      .done(done[4]),
+      .errors(errors[4])
   );
 
   initial begin
