@@ -54,7 +54,9 @@ task automatic run_test(string name);
     "answers": test_answers();
     "range": test_range();
     default: begin
-      fail({"unknown test ", name});
+      bit found;
+      run_directed(name, found);
+      if (!found) fail({"unknown test ", name});
       wait_cycles(1);
     end
   endcase

@@ -529,6 +529,7 @@ module tb_fe;
 
   `include "rq_fe_tb_progs.svh"
   `include "rq_fe_tb_tests.svh"
+  `include "rq_fe_tb_directed.svh"
 
   task automatic finish_test();
     int total = errors + u_backend.errors;
