@@ -17,7 +17,8 @@ cflags="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # Per block: output folder, control file, exclusions, run list (build, test,
 # seed and an optional program) and builds (name, top, sources). The
-# load-store unit runs its own whole regression list.
+# load-store unit runs its own whole regression list, with the runs of a
+# 4-entry fence queue in a build of their own.
 case $block in
   iq)
     out=build/cov
@@ -38,6 +39,7 @@ case $block in
     run_list=dv/lsu/regress.list
     builds=(
       "lsu tb_lsu -f rtl/lsu/rq_lsu.f -f dv/lsu/checkers.f -f dv/lsu/tb.f"
+      "lsu4 tb_lsu -GFENCES=4 -f rtl/lsu/rq_lsu.f -f dv/lsu/checkers.f -f dv/lsu/tb.f"
     )
     ;;
   *)

@@ -108,9 +108,14 @@ module tb_lsu;
   bit [7:0] rq_tb_rw_mask;
   bit [63:0] rq_tb_rw_data;
 
+  // A synthesized netlist has no parameters, so it keeps the shipped size.
+`ifdef RQ_GATE_LEVEL
+  rq_lsu u_dut (
+`else
   rq_lsu #(
       .FENCES(FENCES)
   ) u_dut (
+`endif
       .clk(clk),
       .rst_n(rst_n),
       .rq_lsu_alloc_valid(rq_lsu_alloc_valid),
