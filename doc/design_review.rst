@@ -204,3 +204,79 @@ TEST=<name>``, and each of them passes on seeds 1 to 3.
      - A fence also waits for every older fence, so fences clear in program
        order and the queue frees from its head.
      - Directed test ``lr5_fence_order``
+
+Fetch front end
+---------------
+
+The fetch front end's architecture was reviewed before any of its RTL was
+written, by reviewers who had only the requirements and the architecture
+description, and who worked cases through it: wrong paths through the
+return stack, a miss with the next request in flight, the override chain's
+gate levels, a full FTQ meeting training, and a redirect meeting training.
+Every row below was fixed in the architecture before the RTL, and the
+specification in ``fe_interface.rst`` carries the fix. A second reading of
+the specification itself, once written, found twelve gaps (among them a
+full FTQ after a redirect that starved training, references written in the
+cycle their push was trained, and a refill after a dropped wait), and the
+specification was mended before the tests were final. The tests in the
+last column run as ``make test BLOCK=fe TEST=<name>``, and each of them
+passes on seeds 1 to 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - FR-1
+     - f calls g and g calls h. A wrong path in h pops two entries and
+       pushes over g's, and a redirect that restores only the pointer and
+       the top entry leaves g's return with the wrong address. At depth 16 a
+       wrong-path call destroys the outermost return.
+     - high
+     - A committed stack updated at training and one speculative push per
+       FTQ entry with a link to the top below it. Each entry keeps a
+       checkpoint of the top, and a trained push turns every reference to
+       it into its committed position in the same cycle.
+     - ``calls`` (2,002 wrong paths that pop two or more and push, none of
+       9,026 returns wrong), ``ras_overflow``, ``meet_ras_train``
+   * - FR-2
+     - Block A misses while block B's request is already out. B's hit comes
+       back and is written, so B reaches decode before A.
+     - high
+     - A's miss, nack or error discards B's answer, returns its queue
+       credits and rewinds fetch to A. An early redirect discards the answer
+       of the request made in its cycle.
+     - ``answers``, ``fr2_miss_now``, ``fr2_miss_later``, ``fr2_nack``,
+       ``fr2_error``, ``meet_answer_rewind``, ``meet_early_answer``
+   * - FR-3
+     - The override chain as first planned, with a 38-bit compare after the
+       target select, is about 24 to 26 gate levels at the slow corner, and
+       the early redirect adds predecode and an add after the cache data.
+     - high
+     - The override ends at the P0 PC register, the hash runs in P0, and
+       the override selects one-bit compares made in parallel. The early
+       redirect is registered, so its new path is at decode in X+5.
+     - ``make synth BLOCK=fe``: override 1,740.3 ps (+671.5 ps), early
+       redirect +1,523.4 ps; ``early_cause0`` to ``early_cause4`` check X+5
+   * - FR-4
+     - The FTQ is full with block B in P1, training takes the arrays, and B
+       leaves P1 with the training rows on the macro outputs.
+     - medium
+     - P0 reads only when the FTQ has room for the blocks in P0 and P1, and
+       the history P0 uses is chosen by whether P1 holds a block.
+     - ``fr4_ftq_full``, the ``fe_tage`` unit testbench (a lookup after a
+       training write, bit for bit), the checker's assertion that P1 never
+       writes a full FTQ
+   * - FR-5
+     - A redirect arrives while training of a mispredicted block takes the
+       arrays for two cycles, so the new path reaches decode in C+6.
+     - medium
+     - Training starts no read in the cycle in which P0 reads the first
+       block after a redirect, and a training write already due goes first,
+       for C+5.
+     - ``redirect`` (every redirect, C+4 or C+5 with a write),
+       ``fr5_redirect_train``, ``meet_write_p0``, ``meet_read_p0``

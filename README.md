@@ -10,10 +10,15 @@ selectively when the load misses.
 
 The repository also holds the first companion block, the load-store unit
 `rq_lsu` (see [Load-store unit](#load-store-unit) below), which plugs into
-Randers-IQ's load and store-address ports and can be used alone.
+Randers-IQ's load and store-address ports and can be used alone. The second
+companion block, the decoupled fetch front end `rq_fe` (see
+[Fetch front end](#fetch-front-end)), is in the repository too and can also
+be used alone. It is not released yet.
 
-This is release 1.1. Randers-IQ's RTL is as it was in release 1.0, and the
-load-store unit is released with it. The RTL is Verilog-2005 and Randers-IQ
+The latest release is 1.1, in which Randers-IQ's RTL is as it was in release
+1.0 and the load-store unit is released with it. Since then the load-store
+unit's allocation and retry paths were retimed, so that every legal fence-queue
+size meets 400 MHz, and the fetch front end was added. The RTL is Verilog-2005 and Randers-IQ
 ships in two builds from one source. The full build compares 7-bit tags in every queue entry. The
 split build divides the queue into regions that compare 5, 6 and 7 bits and
 steers each op by the widest tag it still waits for.
@@ -76,7 +81,7 @@ in [doc/design_review.rst](doc/design_review.rst).
 | `make test BUILD=split TEST=spike_prog PROG=qsort` | one program, checked against the ISA simulator's commit log |
 | `make test` | the whole top-level regression in both builds |
 | `make compare` | every program in both builds, cycle counts and per-region stalls |
-| `make unit` | unit testbenches of `rq_fl`, of `rq_iq` with `rq_sel`, and of the load-store unit's `rq_lsu_fwd` |
+| `make unit` | unit testbenches of `rq_fl`, of `rq_iq` with `rq_sel`, of the load-store unit's `rq_lsu_fwd`, of the shared RAM wrapper `rq_ram_sp`, and of the front end's `rq_fe_tage` and `rq_fe_btb` |
 | `make lint`, `make elab` | Verilator and slang lint, and the synthesis tool's structural checks |
 | `make formal` | the proofs listed in [formal/README.rst](formal/README.rst) |
 | `make coverage` | line and branch coverage of the RTL under Verilator, and the test plan's cover points |
@@ -92,7 +97,8 @@ The test command is `bash .ci/run`. It installs what it needs (the RISC-V
 cross compiler and the device-tree compiler from Debian, and the ISA
 simulator from the PyPI package `spike`, unpacked under `build/`), then runs
 `make lint`, `make progs-check`, `make test`, `make unit`, `make elab`,
-the same lint, test and elaboration targets with `BLOCK=lsu`, `make formal`,
+the same lint, test and elaboration targets with `BLOCK=lsu` and with
+`BLOCK=fe`, `make formal`,
 `make mutants-ci`, `make coverage` and `make coverage BLOCK=lsu`, and ends with one
 `N passed, N failed` line. The program tests are RV64IM programs of our own
 in `dv/tests/cases`, built with `gcc-riscv64-unknown-elf` and run in Spike
@@ -299,37 +305,44 @@ forwarding search also has a unit testbench of its own in `make unit`.
 | --- | --- | --- | --- |
 | load that hits or forwards in full: cancel, and cycles from A to its value on the writeback port | no cancel, 3 | no cancel, 3 (2,682 loads) | `make test BLOCK=lsu TEST=hit` |
 | loads and stores taken per cycle with all hits and no waits, over 20,000 cycles | 1 and 1, `rq_lsu_ld_slot_free` high | 1.000 and 1.000, slot free never low | `make test BLOCK=lsu TEST=stream` |
-| cells, flops | | 49,934, 8,843 | `make synth BLOCK=lsu` |
-| worst setup slack at 2,500 ps | 0 or more | +90.9 ps | `make synth BLOCK=lsu` |
-| load's store-queue search, arrival and slack | within 2,500 ps | 1,859.3 ps, +561.3 ps | `make synth BLOCK=lsu` |
-| store's load-queue search, arrival and slack | within 2,500 ps | 1,711.4 ps, +703.9 ps | `make synth BLOCK=lsu` |
-| load's load-queue search, arrival and slack | within 2,500 ps | 2,032.6 ps, +404.3 ps | `make synth BLOCK=lsu` |
-| load's A stage, base input to the M registers, arrival and slack | within 2,500 ps | 2,002.8 ps, +412.7 ps | `make synth BLOCK=lsu` |
-| store's A stage, base input to the store-queue write, arrival and slack | within 2,500 ps | 2,024.7 ps, +395.5 ps | `make synth BLOCK=lsu` |
-| layout at 8, 16 and 8 entries: cells, unrouted nets, router DRC violations | every net routed, no violation | 32,804, 0, 0 | `make pnr BLOCK=lsu` |
-| layout setup slack, WC / BC | 0 or more | +334.0 / +860.4 ps | `make pnr BLOCK=lsu` |
-| layout hold slack, WC / BC | 0 or more | +76.1 / +13.5 ps | `make pnr BLOCK=lsu` |
-| routed netlist against the RTL | proved equal | proved equal in 38 s | `make equiv BLOCK=lsu` |
+| cells, flops | | 49,407, 8,843 | `make synth BLOCK=lsu` |
+| worst setup slack at 2,500 ps | 0 or more | +127.8 ps | `make synth BLOCK=lsu` |
+| load's store-queue search, arrival and slack | within 2,500 ps | 1,702.7 ps, +708.8 ps | `make synth BLOCK=lsu` |
+| store's load-queue search, arrival and slack | within 2,500 ps | 1,709.0 ps, +706.4 ps | `make synth BLOCK=lsu` |
+| load's load-queue search, arrival and slack | within 2,500 ps | 1,918.4 ps, +497.0 ps | `make synth BLOCK=lsu` |
+| load's A stage, base input to the M registers, arrival and slack | within 2,500 ps | 2,028.4 ps, +385.0 ps | `make synth BLOCK=lsu` |
+| store's A stage, base input to the store-queue write, arrival and slack | within 2,500 ps | 1,996.3 ps, +423.9 ps | `make synth BLOCK=lsu` |
+| worst setup slack with 4 fences (cells, flops) | 0 or more | +37.8 ps (47,782, 8,684) | `make synth BLOCK=lsu SYNTH_PARAMS=FENCES=4` |
+| worst setup slack with 16 fences (cells, flops) | 0 or more | +28.4 ps (51,042, 9,158) | `make synth BLOCK=lsu SYNTH_PARAMS=FENCES=16` |
+| worst setup slack with 32 fences (cells, flops) | 0 or more | +5.2 ps (54,398, 9,785) | `make synth BLOCK=lsu SYNTH_PARAMS=FENCES=32` |
+| layout at 8, 16 and 8 entries: cells, unrouted nets, router DRC violations | every net routed, no violation | 32,302, 0, 0 | `make pnr BLOCK=lsu` |
+| layout setup slack, WC / BC | 0 or more | +249.1 / +871.1 ps | `make pnr BLOCK=lsu` |
+| layout hold slack, WC / BC | 0 or more | +76.6 / +15.7 ps | `make pnr BLOCK=lsu` |
+| routed netlist against the RTL | proved equal | proved equal in 5 s | `make equiv BLOCK=lsu` |
 | synthesized netlist from X: tests, unknown control outputs after reset | pass, none | hit and reset_mid pass, none | `make gls BLOCK=lsu` |
-| RTL lines and branches of `rtl/lsu` covered | 90% each | 100% of 599 line points, 100% of 138 branch points, no exclusion | `make coverage BLOCK=lsu` |
+| RTL lines and branches of `rtl/lsu` covered | 90% each | 100% of 621 line points, 100% of 140 branch points, no exclusion | `make coverage BLOCK=lsu` |
 | cover points of the test plan hit | every one | 59 of 59 | `make coverage BLOCK=lsu` |
 | Murphi models: states, time | under 5 minutes each | message 13,466,825 states in 36 s, pipeline 4,913,463 in 127 s, on 8 cores | `make model` |
 
-The regression of `make test BLOCK=lsu` has 44 runs, and every one passes.
+The regression of `make test BLOCK=lsu` has 49 runs, and every one passes.
+Five of them (named `lsu4.*`) run the unit with a 4-entry fence queue, the
+smallest legal size. The fence queue may have 4 to 32 entries, and
+elaboration stops on any other size.
 The cover points are one per row of the interface specification's table of
 events that meet in one cycle, and one per stage of each pipe for a
 mispredict and for a flush. They read only the unit's ports and the
 reference model, and each names a test that hits it in
 [doc/lsu_cover_points.rst](doc/lsu_cover_points.rst).
-Of the 30 rows of the mutant table over the unit's RTL (m31 to m36, m38 to
-m46, m48, m50 to m59 and m61 to m65), 21 are killed by a test and run in CI,
+Of the 29 rows of the mutant table over the unit's RTL (m32 to m36, m38 to
+m46, m48, m50 to m59 and m61 to m65), 20 are killed by a test and run in CI,
 7 are proved equivalent by sby on a miter, and 2 are waived, because they
 change a data register's reset value that reaches a unit port only while its
 valid is low (`make mutants`, reasons in
 [dv/mutants/results.tsv](dv/mutants/results.tsv)). Six of the proofs compare
 their module's ports, and that of m62 compares the store pipe together with
 the load queue that reads it. Rows m37, m47, m49, m53 and m60 left the table
-when their lines moved into `rq_lsu_agu` and `rq_lsu_slot`
+when their lines moved into `rq_lsu_agu` and `rq_lsu_slot`, and m31 when the
+load queue began to decode each entry's size ahead of its read
 ([dv/mutants/removed.tsv](dv/mutants/removed.tsv)).
 The five program traces check 159 (muldiv) to 3,888 (matmul) committed
 load values each against the ISA simulator's log.
@@ -365,9 +378,11 @@ open is listed here.
   run. Paths that only the full-size queues have are timed in the full-size
   synthesis only, and the routed netlist is proved equal to its RTL but not
   simulated.
-- A trial synthesis with 4 fences (a legal size, not the shipped 8) and 16
-  entries in each queue missed setup by 88.6 ps, from the mispredict input
-  through the fence queue's entry writes. No layout uses that size.
+- The setup margins of the larger fence queues are small (+28.4 ps with
+  16 fences, +5.2 ps with 32), and a queue of 64 missed by 2.5 ps through
+  the fence queue's kill count, which is why 32 is the largest legal size.
+  Only the shipped size is laid out, and only 4 and 8 fences are
+  simulated.
 - The full-bundle retry and fence bounds are checked to a depth from reset
   only (14 and 12 cycles), which does not reach a queue whose pointers have
   wrapped with loads in flight. They are proved unbounded only with bundles
@@ -390,3 +405,184 @@ open is listed here.
 - Four of the five counterexamples of the models are rules for the cache,
   not for the unit. The unit's correctness under RVWMO depends on the cache
   keeping them, as the interface specification states.
+
+## Fetch front end
+
+`rq_fe` predicts the path of an RV64IM program one fetch block at a time,
+fetches the blocks from the instruction cache and hands decode up to four
+instructions a cycle. A fetch block starts at any instruction of an aligned
+16-byte chunk and ends at the chunk's end or at its first branch predicted
+taken. Prediction and fetch are decoupled by a 32-entry fetch target queue,
+so the predictor runs ahead while fetch waits on a miss, and the queue's
+blocks are hinted to the cache as prefetches. Directions come from a
+tagged-geometric (TAGE) predictor, targets from a four-way BTB, returns from
+a return stack that repairs exactly after any wrong path, and a 16-entry
+micro-BTB gives a taken branch with no bubble. The predictor arrays are
+single-port SRAM macros behind the shared wrapper `rq_ram_sp`
+(`rtl/ram`), which other blocks can use too.
+
+```
+ redirect, flush, commit (registered)
+        |
+  +-----v---------------------------+   +-----------+
+  | rq_fe_bpu   P0: PC, hashes,     |<->| rq_fe_ubtb|  16 entries, same-cycle
+  |             array reads         |   +-----------+
+  |             P1: hits by slot,   |   +-----------+
+  |             directions, first   |<->| rq_fe_btb |  256 x 4 ways, macros
+  |             taken, override,    |   +-----------+
+  |             history, training   |   +-----------+
+  |             sequencer, walk     |<->| rq_fe_tage|  T0 + T1..T4, macros,
+  +-----+-----------------+---------+   +-----------+  useful bits in flops
+        | block           | fix bus      +-----------+
+  +-----v-----------+     |       +----->| rq_fe_ras |  committed stack and
+  | rq_fe_ftq       |<----+       |      +-----------+  one push per block
+  | 32 blocks,      |-------------+
+  | five pointers,  |---> prefetch hints
+  +-----+-----------+
+        | block to fetch
+  +-----v-----------+  request, answer, refill
+  | rq_fe_ifu       |<-----------------------> instruction cache
+  | F1 F2 F3        |
+  | predecode,      |---> early redirect (registered)
+  | early redirect  |
+  +-----+-----------+
+        | up to 4 instructions
+  +-----v-----------+
+  | rq_fe_ibuf      |---> decode port, 4 a cycle, one ready
+  | 16 instructions |
+  +-----------------+
+```
+
+Features:
+
+- Two-stage prediction: P0 reads every array and searches the micro-BTB,
+  P1 combines BTB hits by slot, TAGE directions and the return-stack top
+  into the block's end and next PC, and overrides P0 with one bubble. The
+  override selects one-bit compares made beside the direction logic.
+- TAGE with a 1,024-row base table and four tagged tables of 256 rows
+  (history 5, 12, 27 and 64, tags of 8 to 11 bits), one entry per slot in a
+  row, 4,096 useful bits in flops, a use-alternate counter, allocation with
+  an LFSR, and a tick that clears the useful bits.
+- A 64-bit global history indexed one block behind, kept per block in the
+  queue and repaired on every redirect and flush.
+- A return stack in two parts: a 16-entry committed stack updated at
+  training and one speculative push per block with a link, so any wrong
+  path is repaired exactly.
+- Training at commit, in order, one block a cycle when nothing changes, and
+  a read and a write cycle when an array row does. The first read after a
+  redirect goes before a training read.
+- Fetch straight from P1 when fetch has caught up, miss, nack and error
+  handling with discard and rewind of the next block's answer, predecode of
+  every slot, and early redirects for five causes, registered so the new
+  path is at decode five cycles after the answer.
+- A reset walk that zeroes every array row, out-of-range PC handling, and
+  one-cycle events for performance counters.
+
+The port specification is [doc/fe_interface.rst](doc/fe_interface.rst), the
+unit contract [doc/fe_microarchitecture.rst](doc/fe_microarchitecture.rst),
+and the review findings are the FR rows of
+[doc/design_review.rst](doc/design_review.rst). Software has no view of the
+block, so there are no registers and no register header.
+
+### Using it
+
+| Command | What it does |
+| --- | --- |
+| `make test BLOCK=fe TEST=stream` | one test of the front end (`SEED=` picks the seed) |
+| `make test BLOCK=fe TEST=spike_prog PROG=qsort` | a program's path from the ISA simulator's commit log, fetched with the random cache and backend |
+| `make test BLOCK=fe` | the whole regression, [dv/fe/regress.list](dv/fe/regress.list) |
+| `make compare BLOCK=fe` | conditional mispredictions per 1,000 instructions of the front end and of the reference model's predictor updated without delay, for every program |
+| `make unit` | also runs the bit-exact unit testbenches of `rq_fe_tage` and `rq_fe_btb` and the RAM wrapper's |
+| `make lint BLOCK=fe`, `make elab BLOCK=fe` | lint and the synthesis tool's structural checks, with the RAM macros as black boxes |
+| `make synth BLOCK=fe` | full-size synthesis at 400 MHz, ASAP7 slow corner, with the ten RAM macros and the named paths |
+
+The testbench has a transaction-level reference model written from the
+specification. Its path oracle comes from the ISA simulator's commit log of
+the team's programs, or from generated programs with scripted loops,
+periodic patterns, call trees, indirect jumps and targets in mid-chunk and
+across lines. It checks that every correct-path instruction reaches decode
+exactly once and in order with its word, PC and fault, and that every
+delivered instruction follows the previous one's prediction. The cache model
+answers hit, miss, nack and error by script or at random, with refills in the
+answer cycle or later. The backend model resolves branches out of order after
+random delays, redirects mispredicts, commits in order at random rates,
+flushes at random instructions and holds decode ready low. The predictor
+model (TAGE, BTB, return stack) is also the reference of the unit
+testbenches of `rq_fe_tage` and `rq_fe_btb`, which serialize lookups and
+training and match it bit for bit.
+
+### Measured results
+
+| Figure | Target | Measured | Measured by |
+| --- | --- | --- | --- |
+| straight-line code, instructions a cycle over 20,000 cycles | 4.000 | 4.000 | `make test BLOCK=fe TEST=stream` |
+| loop of two full chunks ending in a taken branch, after warm-up | 4 a cycle, no bubble | 4.000, no short cycle | `make test BLOCK=fe TEST=loop` |
+| taken branch missed by the micro-BTB | exactly one bubble | one bubble for 1,000 of 1,000 blocks | `make test BLOCK=fe TEST=override` |
+| backend redirect in C: first new-path instruction at decode | C+4, or C+5 with a training write in C+1 | 2,890 redirects, 53 at C+5 with a write, none later | `make test BLOCK=fe TEST=redirect` |
+| branch with a repeating pattern of period 2 to 16 | at least 99% over 10,000 after 2,000 | 100.00% for every period | `make test BLOCK=fe TEST=pattern` |
+| returns at depth 16 or less mispredicted after their first encounter | none | 0 of 9,026, with 2,002 wrong paths that pop two or more and push | `make test BLOCK=fe TEST=calls` |
+| conditional mispredictions per 1,000 instructions against the model | within 10% (or 0.2) | within on 3 of 5 programs (table below) | `make compare BLOCK=fe` |
+| cells, flops | | 100,509, 21,172, and ten macros | `make synth BLOCK=fe` |
+| worst setup slack at 2,500 ps | 0 or more | +61.3 ps | `make synth BLOCK=fe` |
+| override, array data to the P0 PC register | within 2,500 ps | 1,740.3 ps, +671.5 ps | `make synth BLOCK=fe` |
+| override, array data to the drop of P0's read | within 2,500 ps | 1,484.7 ps, +946.6 ps | `make synth BLOCK=fe` |
+| fix, registered redirect through the queue read to the BTB address | within 2,500 ps | 2,023.9 ps, +376.1 ps | `make synth BLOCK=fe` |
+| early redirect, F3 compare to its register | within 2,500 ps | 912.2 ps, +1,523.4 ps | `make synth BLOCK=fe` |
+| predecode, cache data to the instruction queue | within 2,500 ps | 2,351.4 ps, +87.7 ps | `make synth BLOCK=fe` |
+| training, training registers through TAGE's decision | within 2,500 ps | 1,482.8 ps, +929.2 ps | `make synth BLOCK=fe` |
+| decode port, ready to the queue pointers | within 2,500 ps | 1,013.2 ps, +1,400.9 ps | `make synth BLOCK=fe` |
+
+`make compare BLOCK=fe` printed these figures, each from the program's
+regression run (random cache and backend, seed 1).
+
+| Program | Front end | Model | Difference | Limit |
+| --- | --- | --- | --- | --- |
+| qsort | 55.913 | 55.653 | +0.260 | 5.565 |
+| list | 2.914 | 2.331 | +0.583 | 0.233 |
+| matmul | 3.444 | 3.392 | +0.052 | 0.339 |
+| crc32 | 2.698 | 2.186 | +0.512 | 0.219 |
+| muldiv | 6.088 | 5.649 | +0.439 | 0.565 |
+
+The regression of `make test BLOCK=fe` has 58 runs: the targets above, the
+five programs, generated programs with random traffic, cache answers around
+hitting blocks, out-of-range PCs, and 39 directed tests, one for each row of
+the specification's table of events that meet and one for each corner the
+plan names (early redirects of each cause, flushes, out-of-order redirects,
+aliases, return-stack overflow, pointer wrap, a full queue, reset in
+mid-traffic, the first access after the walk). Every run passes on seeds 1,
+2 and 3. Of the 30 rows of the mutant table over `rtl/fe` and the RAM
+wrapper (m66 to m95, 15 in control logic), 28 are killed by a test and run in
+CI, and 2 are waived because they change the reset value of a register that
+only prediction quality can show (`make mutants`, reasons in
+[dv/mutants/results.tsv](dv/mutants/results.tsv)).
+
+### Known issues
+
+The front end is not a release yet: line and branch coverage, proofs,
+layout, equivalence and gate-level runs are still to come. What else is open
+is listed here.
+
+- The conditional misprediction rate is more than 10% (and 0.2) above the
+  model's on list (+0.583 per 1,000 instructions against a limit of 0.233)
+  and crc32 (+0.512 against 0.219), `make compare BLOCK=fe`. A trial run
+  without flushes and cache misses and with the fastest legal commit, which
+  is not kept as a test, left the same gap. In crc32 it is spread over the
+  branches in proportion to their mispredictions (59 against 47 in all),
+  which points to the delay between prediction and training in short
+  programs where warm-up dominates, not to a rule of the predictor.
+- The block synthesizes to 100,509 cells, above the plan's 60,000 to 90,000.
+  The FTQ alone is about 40,000 cells (32 entries of about 317 bits in flops
+  with their read multiplexers), and the instruction queue holds 1,869 flops
+  against a budget of about 1,300, because each instruction keeps its full PC
+  and target. The layout will have to run unit by unit or at reduced sizes.
+- The predecode path from the cache data to the instruction queue has the
+  least margin (+87.7 ps, worst +61.3 ps overall), and the synthesis result
+  moves with unrelated changes.
+- No top-level test compares the front end's predictions bit for bit with a
+  model of the same timing; the unit testbenches do that for TAGE and the
+  BTB, and the top-level tests check prediction quality through the targets.
+  Two mutants that change only the first predictions after reset survive
+  for this reason.
+- A return address past the top of the PC range wraps to 0, and targets are
+  trained with their low bits, so code must not run into the last chunk of
+  the range (stated in the specification).
