@@ -6,3 +6,4 @@ dv/fe/checkers/rq_fe_ftq_chk.sv
 dv/fe/checkers/rq_fe_ifu_chk.sv
 dv/fe/checkers/rq_fe_ibuf_chk.sv
 dv/fe/checkers/rq_fe_bpu_chk.sv
+dv/fe/checkers/rq_fe_hist_chk.sv

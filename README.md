@@ -551,10 +551,12 @@ plan names (early redirects of each cause, flushes, out-of-order redirects,
 aliases, return-stack overflow, pointer wrap, a full queue, reset in
 mid-traffic, the first access after the walk). Every run passes on seeds 1,
 2 and 3. Of the 30 rows of the mutant table over `rtl/fe` and the RAM
-wrapper (m66 to m95, 15 in control logic), 28 are killed by a test and run in
-CI, and 2 are waived because they change the reset value of a register that
-only prediction quality can show (`make mutants`, reasons in
-[dv/mutants/results.tsv](dv/mutants/results.tsv)).
+wrapper (m66 to m95, 15 in control logic), 29 are killed by a test and run in
+CI, and 1 is waived because it changes the reset value of a training register
+that is loaded before any use (`make mutants`, reasons in
+[dv/mutants/results.tsv](dv/mutants/results.tsv)). Two of the kills come from
+a checker of the history rules bound into every test, added when they
+survived the first runs.
 
 ### Known issues
 
@@ -579,10 +581,10 @@ is listed here.
   least margin (+87.7 ps, worst +61.3 ps overall), and the synthesis result
   moves with unrelated changes.
 - No top-level test compares the front end's predictions bit for bit with a
-  model of the same timing; the unit testbenches do that for TAGE and the
-  BTB, and the top-level tests check prediction quality through the targets.
-  Two mutants that change only the first predictions after reset survive
-  for this reason.
+  model of the same timing. The unit testbenches do that for TAGE and the
+  BTB, a bound checker follows the history rules, and the top-level tests
+  check prediction quality only through the targets, so a fault that changes
+  predictions alone can pass them.
 - A return address past the top of the PC range wraps to 0, and targets are
   trained with their low bits, so code must not run into the last chunk of
   the range (stated in the specification).
