@@ -403,6 +403,16 @@ cycles. Training starts no read in a cycle in which P0 reads the first block
 after a redirect or flush. When P0 cannot read that block for want of FTQ
 room, training goes ahead, so the FTQ drains.
 
+Since a P0 read never shares a cycle with a training read or write, P1 works
+on the rows as they were read in P0, and these hold every training write of
+an earlier cycle. TAGE's final direction in P1 uses the use-alternate counter
+as it is in the P1 cycle. It includes every training update applied in an
+earlier cycle (the P0 cycle included) and none applied in the P1 cycle
+itself. The return-stack top that P1 uses is taken the same way. For example,
+a training write in the cycle before P0 is seen by that block's P1, both in
+the rows and in the use-alternate counter, while a block that changes no array
+and is trained in the P1 cycle is seen only by later blocks.
+
 Global history
 ~~~~~~~~~~~~~~
 
