@@ -214,7 +214,9 @@ COMPARE_RUNS = $(foreach build,full split,$(foreach prog,$(PROGS),$(build).spike
 # front end with the reference model's predictor of the same geometry
 # updated without delay, on the same program. The front end fails when it is
 # off by more than COMPARE_FE_PERCENT percent of the model's figure or
-# COMPARE_FE_ABS, whichever is larger.
+# COMPARE_FE_ABS, whichever is larger. The delayed_mpki column is the
+# reference predictor looked up and trained in the RTL's own cycles by the
+# prediction checker, for reading only.
 COMPARE_FE_PERCENT ?= 10
 COMPARE_FE_ABS ?= 0.2
 COMPARE_FE_RUNS = $(foreach prog,$(PROGS),fe.spike_prog.$(COMPARE_SEED).$(prog))
@@ -225,7 +227,7 @@ compare:
 	@rm -f $(foreach run,$(COMPARE_FE_RUNS),$(TEST_DIR)/$(run).result)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) BLOCK=fe $(foreach run,$(COMPARE_FE_RUNS),$(TEST_DIR)/$(run).result) || true
 	@status=0; \
-	printf '%-8s %10s %10s %10s %8s\n' program rtl_mpki model_mpki diff limit; \
+	printf '%-8s %10s %12s %10s %10s %8s\n' program rtl_mpki delayed_mpki model_mpki diff limit; \
 	for prog in $(PROGS); do \
 		run=$(TEST_DIR)/fe.spike_prog.$(COMPARE_SEED).$$prog; \
 		if ! grep -qs '^PASS ' $$run.result; then \
@@ -234,10 +236,11 @@ compare:
 		awk -v prog=$$prog -v percent=$(COMPARE_FE_PERCENT) -v absolute=$(COMPARE_FE_ABS) \
 			'$$1 == "MEASURE" && $$2 == "cond_mpki_rtl" { rtl = $$3; have_rtl = 1 } \
 			$$1 == "MEASURE" && $$2 == "cond_mpki_model" { model = $$3; have_model = 1 } \
-			END { if (!have_rtl || !have_model) { print prog ": no misprediction figure"; exit 1 } \
+			$$1 == "MEASURE" && $$2 == "cond_mpki_delayed" { delayed = $$3; have_delayed = 1 } \
+			END { if (!have_rtl || !have_model || !have_delayed) { print prog ": no misprediction figure"; exit 1 } \
 				limit = model * percent / 100.0; if (limit < absolute) limit = absolute; \
 				diff = rtl - model; if (diff < 0) diff = -diff; \
-				printf "%-8s %10.3f %10.3f %10.3f %8.3f\n", prog, rtl, model, rtl - model, limit; \
+				printf "%-8s %10.3f %12.3f %10.3f %10.3f %8.3f\n", prog, rtl, delayed, model, rtl - model, limit; \
 				if (diff > limit) { print prog ": over the limit"; exit 1 } }' \
 			$$run.log || status=1; \
 	done; \

@@ -98,6 +98,7 @@ module rq_fe_tb_backend (
   longint mispredicts;
   longint cond_branches;
   longint cond_wrong;
+  longint cond_wrong_delayed;
   longint returns_checked;
   longint returns_wrong;
   longint faults_seen;
@@ -232,6 +233,7 @@ module rq_fe_tb_backend (
     if (kind == BR_COND) begin
       cond_branches++;
       if (pred_dir != taken) cond_wrong++;
+      if (tb_fe.u_dut.u_pred_chk.predicted_taken(e.id, e.pc[3:2]) != taken) cond_wrong_delayed++;
       if (watch_warm.exists(path_pc[e.idx])) begin
         longint unsigned at = path_pc[e.idx];
         int count = watch_exec[at];

@@ -224,6 +224,7 @@ task automatic test_spike_prog();
   string image;
   real rtl_mpki;
   real model_mpki;
+  real delayed_mpki;
   if (!$value$plusargs("PROG=%s", name) || !$value$plusargs("TRACE=%s", trace)) begin
     fail("spike_prog needs +PROG and +TRACE");
     return;
@@ -250,12 +251,15 @@ task automatic test_spike_prog();
   run_path();
   rtl_mpki = 1000.0 * u_backend.cond_wrong / (u_backend.committed == 0 ? 1 : u_backend.committed);
   model_mpki = 1000.0 * u_backend.pred.cond_mispredicts / (u_backend.pred.insns == 0 ? 1 : u_backend.pred.insns);
+  delayed_mpki = 1000.0 * u_backend.cond_wrong_delayed / (u_backend.committed == 0 ? 1 : u_backend.committed);
   $display("MEASURE spike_cycles_%s %0d", name, cycle);
   $display("MEASURE cond_branches %0d", u_backend.cond_branches);
   $display("MEASURE cond_mispredicts_rtl %0d", u_backend.cond_wrong);
   $display("MEASURE cond_mispredicts_model %0d", u_backend.pred.cond_mispredicts);
   $display("MEASURE cond_mpki_rtl %.3f", rtl_mpki);
   $display("MEASURE cond_mpki_model %.3f", model_mpki);
+  $display("MEASURE cond_mispredicts_delayed %0d", u_backend.cond_wrong_delayed);
+  $display("MEASURE cond_mpki_delayed %.3f", delayed_mpki);
   if (u_backend.pred.insns != u_backend.committed)
     fail($sformatf("predictor model saw %0d instructions, %0d committed", u_backend.pred.insns, u_backend.committed));
   report_common();
