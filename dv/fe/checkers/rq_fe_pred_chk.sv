@@ -423,7 +423,7 @@ module rq_fe_pred_chk #(
     end
   end
 
-  always @(posedge clk) cycle++;
+  always @(posedge clk) cycle <= cycle + 1;
 
   final begin
     $display("MEASURE pred_blocks_checked %0d", blocks_checked);
