@@ -223,7 +223,6 @@ module rq_fe_bpu_train (
   reg [WAY_W-1:0] rq_trn_way_q;
   reg [TYPE_W-1:0] rq_trn_type_q;
   reg [VPC_W-1:0] rq_trn_target_q;
-  reg rq_trn_tage_change_q;
 
   wire rq_trn_decide = rq_trn_state_q == STATE_DECIDE;
   wire rq_trn_read = rq_trn_state_q == STATE_READ;
@@ -255,17 +254,11 @@ module rq_fe_bpu_train (
     end
   end
 
-  // The TAGE part of the decision is kept, so that a block that changes only
-  // the BTB does not write the TAGE rows back.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rq_trn_state_q       <= STATE_IDLE;
-      rq_trn_tage_change_q <= 1'b0;
+      rq_trn_state_q <= STATE_IDLE;
     end else begin
       rq_trn_state_q <= rq_trn_state_next;
-      if (rq_trn_decide) begin
-        rq_trn_tage_change_q <= rq_tage_tr_write;
-      end
     end
   end
 
@@ -314,7 +307,10 @@ module rq_fe_bpu_train (
   assign rq_tage_tr_meta = rq_trn_meta_q;
   assign rq_tage_tr_idx = rq_trn_idx_q;
   assign rq_tage_tr_apply = rq_trn_done;
-  assign rq_tage_tr_apply_write = rq_trn_write & rq_trn_tage_change_q;
+  // Every write cycle applies TAGE's rules to the rows as read, even when only
+  // the BTB asked for it, because a counter may have moved since prediction.
+  // TAGE writes back only the rows that differ.
+  assign rq_tage_tr_apply_write = rq_trn_write;
 
   // BTB
   assign rq_btb_wr_en = rq_trn_write & (rq_trn_kind_q != RQ_FE_BTB_NOP);

@@ -127,15 +127,12 @@ module rq_fe_tage_chk #(
   ) == rq_tage_tr_idx)
   else $error("training write not preceded by a read of the block's rows");
 
+  // A write cycle that the BTB asked for applies TAGE's rules too, so only
+  // TAGE's own change forces one.
   a_write_decision :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rq_tage_tr_apply |-> rq_tage_tr_apply_write == rq_tage_tr_write)
-  else
-    $error(
-        "apply with write %b while the block changes an array %b",
-        rq_tage_tr_apply_write,
-        rq_tage_tr_write
-    );
+      rq_tage_tr_apply && rq_tage_tr_write |-> rq_tage_tr_apply_write)
+  else $error("apply without a write while the block changes a TAGE row");
 
   a_train_stable :
   assert property (@(posedge clk) disable iff (!rst_n) rq_tage_tr_apply_write |-> $stable(
