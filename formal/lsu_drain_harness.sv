@@ -159,7 +159,6 @@ module lsu_drain_harness #(
       .rq_lsu_alloc_kind(rq_lsu_alloc_kind),
       .rq_lsu_alloc_rob_id(rq_lsu_alloc_rob_id),
       .rq_lsu_alloc_mask(rq_lsu_alloc_mask),
-      .rq_slot_sq_ptr(rq_slot_sq_ptr),
       .rq_slot_lq_ptr(rq_slot_lq_ptr),
       .rq_lsu_cmt_stores(rq_lsu_cmt_stores),
       .rq_sq_tail(rq_sq_tail),

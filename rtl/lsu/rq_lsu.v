@@ -414,7 +414,6 @@ module rq_lsu (
       .rq_lsu_alloc_kind(rq_lsu_alloc_kind),
       .rq_lsu_alloc_rob_id(rq_lsu_alloc_rob_id),
       .rq_lsu_alloc_mask(rq_lsu_alloc_mask),
-      .rq_slot_sq_ptr(rq_slot_sq_ptr),
       .rq_slot_lq_ptr(rq_slot_lq_ptr),
       .rq_lsu_cmt_stores(rq_lsu_cmt_stores),
       .rq_sq_tail(rq_sq_tail),

@@ -15,7 +15,6 @@ module rq_lsu_sq (
     rq_lsu_alloc_kind,
     rq_lsu_alloc_rob_id,
     rq_lsu_alloc_mask,
-    rq_slot_sq_ptr,
     rq_slot_lq_ptr,
     rq_lsu_cmt_stores,
     rq_sq_tail,
@@ -76,11 +75,6 @@ module rq_lsu_sq (
   input wire [SLOTS*RQ_LSU_KIND_W-1:0] rq_lsu_alloc_kind;
   input wire [SLOTS*ROB_ID_W-1:0] rq_lsu_alloc_rob_id;
   input wire [SLOTS*MASK_W-1:0] rq_lsu_alloc_mask;
-  // Entries find their slot by the store's rank and their distance from the
-  // tail, so the slot pointers are not read here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [SLOTS*SQ_PTR_W-1:0] rq_slot_sq_ptr;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [SLOTS*LQ_PTR_W-1:0] rq_slot_lq_ptr;
 
   // commit and pointers
