@@ -95,17 +95,19 @@ younger than every taken one, so the positions of the taken slots hold.
 Each queue keeps its own allocation-ready register, set when at least four
 entries will be free in the next cycle. The top ANDs the three.
 
-The store queue writes the entry that ``rq_slot_sq_ptr`` names, but it does
-not compare the pointers with its entries. The kinds arrive late, and with a
-compare per entry in front of the write enables the path from the kinds missed
-the clock in syntheses with 4 and 16 fences. Instead it counts each store
-slot's rank among the bundle's stores from the kinds, as the slot block does,
-and picks the mask, reorder-buffer id and load boundary of each rank. Entry
-``e`` then takes rank ``e - rq_sq_tail`` (modulo ``SQ_ENTRIES``) when that is
-below four, and the distance comes from the registered tail. For example, with
-the tail at 30 and the bundle ``lw; sw; fence; sw``, the first store has rank
-0 and goes to entry 30, the second has rank 1 and goes to entry 31. The fence
-queue places its entries the same way, by rank from its own tail.
+Only the load queue (for a load's store boundary) and the drain unit (for a
+fence's store bound) take ``rq_slot_sq_ptr``. The store queue places its
+stores on the entries that the pointers name, but it does not have the
+pointers as inputs. The kinds arrive late, and with a compare per entry in
+front of the write enables the path from the kinds missed the clock in
+syntheses with 4 and 16 fences. Instead it counts each store slot's rank among
+the bundle's stores from the kinds, as the slot block does, and picks the
+mask, reorder-buffer id and load boundary of each rank. Entry ``e`` then takes
+rank ``e - rq_sq_tail`` (modulo ``SQ_ENTRIES``) when that is below four, and
+the distance comes from the registered tail. For example, with the tail at 30
+and the bundle ``lw; sw; fence; sw``, the first store has rank 0 and goes to
+entry 30, the second has rank 1 and goes to entry 31. The fence queue places
+its entries the same way, by rank from its own tail.
 
 Load queue ports
 ----------------
