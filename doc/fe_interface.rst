@@ -716,7 +716,10 @@ since prediction may step, and a block may end up writing nothing). The slots tr
 in TAGE are those from the start slot to the final end slot that hit in the
 BTB with type cond at prediction; the outcome is the final direction at the
 final end slot and not taken before it. The return stack's committed part
-takes the block's action in its last training cycle.
+takes the block's action in its first training cycle, in which its FTQ entry
+is freed. A block with a read and a write cycle must not wait for them,
+because P1 can write the freed id again before its write cycle, and the
+stack's references to the old push would then name the new block's.
 
 Fetch
 -----
