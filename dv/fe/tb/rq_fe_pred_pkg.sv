@@ -485,6 +485,110 @@ package rq_fe_pred_pkg;
     endfunction
   endclass
 
+  // A reference names a committed position (push 0) or the push of an FTQ
+  // entry (push 1).
+  typedef struct packed {
+    bit push;
+    bit [15:0] index;
+  } ras_ref_t;
+
+  function automatic ras_ref_t ras_position(int position);
+    return '{push: 1'b0, index: 16'(position)};
+  endfunction
+
+  function automatic ras_ref_t ras_push_of(int id);
+    return '{push: 1'b1, index: 16'(id)};
+  endfunction
+
+  // the whole return stack: the committed part below, and per FTQ id the
+  // checkpoint, action, push address and link of its block
+
+  class rq_fe_ras_ref_model extends rq_fe_ras_model;
+    int ftq_entries;
+    ras_ref_t top_ref;
+    ras_ref_t checkpoint[];
+    ras_ref_t link[];
+    bit [RQ_FE_RAS_OP_W-1:0] action[];
+    vpc_t push_addr[];
+
+    function new(int ftq_entries);
+      super.new();
+      this.ftq_entries = ftq_entries;
+      checkpoint = new[ftq_entries];
+      link = new[ftq_entries];
+      action = new[ftq_entries];
+      push_addr = new[ftq_entries];
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (stack[p]) stack[p] = '0;
+      top_pos = 0;
+      top_ref = ras_position(0);
+      for (int id = 0; id < ftq_entries; id++) begin
+        checkpoint[id] = ras_position(0);
+        link[id] = ras_position(0);
+        action[id] = RQ_FE_RAS_NONE;
+        push_addr[id] = '0;
+      end
+    endfunction
+
+    function vpc_t address(ras_ref_t where);
+      return where.push ? push_addr[where.index] : stack[where.index];
+    endfunction
+
+    function vpc_t top_address();
+      return address(top_ref);
+    endfunction
+
+    function ras_ref_t below(ras_ref_t where);
+      if (where.push) return link[where.index];
+      return ras_position((int'(where.index) + RAS_ENTRIES - 1) % RAS_ENTRIES);
+    endfunction
+
+    // the action of block id on the top, which replaces any earlier one
+    function void act(int id, bit [RQ_FE_RAS_OP_W-1:0] op, vpc_t addr);
+      action[id] = op;
+      if (op == RQ_FE_RAS_POP || op == RQ_FE_RAS_POPPUSH) top_ref = below(top_ref);
+      if (op == RQ_FE_RAS_PUSH || op == RQ_FE_RAS_POPPUSH) begin
+        push_addr[id] = addr;
+        link[id] = top_ref;
+        top_ref = ras_push_of(id);
+      end
+    endfunction
+
+    function bit pushes(int id);
+      return action[id] == RQ_FE_RAS_PUSH || action[id] == RQ_FE_RAS_POPPUSH;
+    endfunction
+
+    // P1 write of block id
+    function void predict(int id, bit [RQ_FE_RAS_OP_W-1:0] op, vpc_t addr);
+      checkpoint[id] = top_ref;
+      act(id, op, addr);
+    endfunction
+
+    // redirect or flush of block id
+    function void fix(int id, bit [RQ_FE_RAS_OP_W-1:0] op, vpc_t addr);
+      top_ref = checkpoint[id];
+      act(id, op, addr);
+    endfunction
+
+    // Training of block id. Call it after the cycle's P1 write or fix, so the
+    // references written in that cycle are turned too.
+    function void train(int id);
+      ras_ref_t pushed = ras_push_of(id);
+      ras_ref_t here;
+      apply(action[id], push_addr[id]);
+      if (!pushes(id)) return;
+      here = ras_position(top_pos);
+      if (top_ref == pushed) top_ref = here;
+      for (int other = 0; other < ftq_entries; other++) begin
+        if (checkpoint[other] == pushed) checkpoint[other] = here;
+        if (link[other] == pushed) link[other] = here;
+      end
+    endfunction
+  endclass
+
   // The predictor updated without delay, fed with the committed path. Each
   // block is predicted as P1 does and trained as soon as it ends. A block
   // ends at its first slot predicted taken or at slot 3, or earlier where the
