@@ -4,7 +4,8 @@ module rq_fe_pred_chk #(
     parameter FTQ_ENTRIES = 32,
     parameter T0_ROWS = 1024,
     parameter TAGE_ROWS = 256,
-    parameter BTB_SETS = 256
+    parameter BTB_SETS = 256,
+    parameter RAS_ENTRIES = 16
 ) (
     clk,
     rst_n,
@@ -21,6 +22,24 @@ module rq_fe_pred_chk #(
     rq_ftq_p1_meta,
     rq_ftq_wr_id,
     rq_ras_top_addr,
+    rq_ras_p1_valid,
+    rq_ras_p1_id,
+    rq_ras_p1_op,
+    rq_ras_p1_addr,
+    rq_ras_fix_valid,
+    rq_ras_fix_id,
+    rq_ras_fix_op,
+    rq_ras_fix_addr,
+    rq_ras_tr_valid,
+    rq_ras_tr_id,
+    rq_bpu_fix_valid,
+    rq_bpu_fix_flush,
+    rq_bpu_fix_early,
+    rq_bpu_fix_id,
+    rq_bpu_fix_slot,
+    rq_bpu_fix_target,
+    rq_ftq_fix_start,
+    rq_ftq_fix_pd_type,
     rq_ftq_tr_valid,
     rq_ftq_tr_id,
     rq_ftq_tr_start,
@@ -79,6 +98,24 @@ module rq_fe_pred_chk #(
   input logic [SLOTS*META_W-1:0] rq_ftq_p1_meta;
   input logic [ID_W-1:0] rq_ftq_wr_id;
   input logic [VPC_W-1:0] rq_ras_top_addr;
+  input logic rq_ras_p1_valid;
+  input logic [ID_W-1:0] rq_ras_p1_id;
+  input logic [RQ_FE_RAS_OP_W-1:0] rq_ras_p1_op;
+  input logic [VPC_W-1:0] rq_ras_p1_addr;
+  input logic rq_ras_fix_valid;
+  input logic [ID_W-1:0] rq_ras_fix_id;
+  input logic [RQ_FE_RAS_OP_W-1:0] rq_ras_fix_op;
+  input logic [VPC_W-1:0] rq_ras_fix_addr;
+  input logic rq_ras_tr_valid;
+  input logic [ID_W-1:0] rq_ras_tr_id;
+  input logic rq_bpu_fix_valid;
+  input logic rq_bpu_fix_flush;
+  input logic rq_bpu_fix_early;
+  input logic [ID_W-1:0] rq_bpu_fix_id;
+  input logic [SLOT_W-1:0] rq_bpu_fix_slot;
+  input logic [VPC_W-1:0] rq_bpu_fix_target;
+  input logic [VPC_W-1:0] rq_ftq_fix_start;
+  input logic [SLOTS*TYPE_W-1:0] rq_ftq_fix_pd_type;
   input logic rq_ftq_tr_valid;
   input logic [ID_W-1:0] rq_ftq_tr_id;
   input logic [VPC_W-1:0] rq_ftq_tr_start;
@@ -136,6 +173,7 @@ module rq_fe_pred_chk #(
 
   rq_fe_tage_model tage = new();
   rq_fe_btb_model btb = new();
+  rq_fe_ras_ref_model ras = new(FTQ_ENTRIES);
   train_t pending[$];
   written_t written[FTQ_ENTRIES];
 
@@ -151,12 +189,21 @@ module rq_fe_pred_chk #(
   longint unsigned training_writes;
   longint unsigned mismatches;
   longint unsigned moved_counter_steps;
+  longint unsigned returns_checked;
+  longint unsigned tops_checked;
+  longint unsigned early_returns_checked;
+  longint unsigned ras_meets_p1;
+  longint unsigned ras_actions[RQ_FE_RAS_OP_W**2];
+  longint unsigned ras_fix_actions[RQ_FE_RAS_OP_W**2];
+  longint unsigned ras_meets_fix;
 
   initial begin
     if (PC_W != rq_fe_pred_pkg::PC_W || T0_ROWS != rq_fe_pred_pkg::T0_ROWS ||
-        TAGE_ROWS != rq_fe_pred_pkg::TAGE_ROWS || BTB_SETS != rq_fe_pred_pkg::BTB_SETS)
-      $error("prediction checker: the reference model is built for PC_W %0d, T0_ROWS %0d, TAGE_ROWS %0d, BTB_SETS %0d",
-             rq_fe_pred_pkg::PC_W, rq_fe_pred_pkg::T0_ROWS, rq_fe_pred_pkg::TAGE_ROWS, rq_fe_pred_pkg::BTB_SETS);
+        TAGE_ROWS != rq_fe_pred_pkg::TAGE_ROWS || BTB_SETS != rq_fe_pred_pkg::BTB_SETS ||
+        RAS_ENTRIES != rq_fe_pred_pkg::RAS_ENTRIES)
+      $error("prediction checker: the reference model is built for PC_W %0d, T0_ROWS %0d, TAGE_ROWS %0d, BTB_SETS %0d, RAS_ENTRIES %0d",
+             rq_fe_pred_pkg::PC_W, rq_fe_pred_pkg::T0_ROWS, rq_fe_pred_pkg::TAGE_ROWS, rq_fe_pred_pkg::BTB_SETS,
+             rq_fe_pred_pkg::RAS_ENTRIES);
   end
 
   // whether the model predicted the slot of a live block taken
@@ -224,13 +271,12 @@ module rq_fe_pred_chk #(
     // the lookup
     tage_pred = tage.predict(tage_index(chunk, rq_ftq_p1_hist_idx));
     btb_pred = btb.lookup(btb_set(chunk), btb_tag(chunk), start_slot);
-    // A return takes the top from rq_ras_top_addr, because the model keeps
-    // only the committed stack. The calls test checks return targets.
     for (int k = start_slot; k < SLOTS && !taken; k++) begin
       if (btb_pred.hit[k] && (btb_pred.btype[k] != RQ_FE_TYPE_COND || tage_pred.taken[k])) begin
         taken = 1'b1;
         end_slot = k;
-        target = is_return(btb_pred.btype[k]) ? vpc_t'(rq_ras_top_addr) : btb_pred.target[k];
+        target = is_return(btb_pred.btype[k]) ? ras.top_address() : btb_pred.target[k];
+        if (is_return(btb_pred.btype[k])) returns_checked++;
       end
     end
     if (taken) model_end_taken[rq_ftq_wr_id][end_slot] = 1'b1;
@@ -394,13 +440,127 @@ module rq_fe_pred_chk #(
     if (write) training_writes++;
   endtask
 
+  // return stack
+
+  // We take the stack's actions from the FTQ's P1 write and from the fix
+  // bus with the fixed block's predecoded types, and work them out by the
+  // branch-type rules, rather than from the stack's own P1 and fix ports.
+  // Those ports are only compared, so a wrong action or push address made
+  // in the predictor shows up at the port and then at the top.
+
+  function automatic string ras_op_text(bit [RQ_FE_RAS_OP_W-1:0] op, vpc_t addr);
+    case (op)
+      RQ_FE_RAS_PUSH: return $sformatf("push %s", pc_text(addr));
+      RQ_FE_RAS_POP: return "pop";
+      RQ_FE_RAS_POPPUSH: return $sformatf("pop then push %s", pc_text(addr));
+      default: return "none";
+    endcase
+  endfunction
+
+  function automatic bit ras_port_matches(logic [RQ_FE_RAS_OP_W-1:0] seen_op, logic [VPC_W-1:0] seen_addr,
+                                          bit [RQ_FE_RAS_OP_W-1:0] op, vpc_t addr);
+    if (seen_op !== op) return 1'b0;
+    if (op == RQ_FE_RAS_PUSH || op == RQ_FE_RAS_POPPUSH) return seen_addr === addr;
+    return 1'b1;
+  endfunction
+
+  task automatic ras_top_check();
+    string block = rq_ftq_p1_valid === 1'b1 ? pc_text(rq_ftq_p1_start) : "-";
+    tops_checked++;
+    if (debug)
+      $display("DBG %0d ras top %0d.%0d cp %0d %s", cycle, ras.top_ref.push, ras.top_ref.index, ras.top_pos,
+               pc_text(ras.top_address()));
+    if (rq_ras_top_addr !== ras.top_address())
+      mismatch(block, "return-stack top", pc_text(ras.top_address()), pc_text(rq_ras_top_addr));
+  endtask
+
+  // P1: the action of a taken end slot's BTB type, pushing the slot's PC + 4
+  task automatic ras_p1();
+    int end_slot = int'(rq_ftq_p1_end);
+    btype_t end_type = rq_ftq_p1_btb_type[end_slot*TYPE_W+:TYPE_W];
+    bit [RQ_FE_RAS_OP_W-1:0] op = rq_ftq_p1_taken === 1'b1 ? stack_action(end_type) : RQ_FE_RAS_NONE;
+    vpc_t addr = vpc_t'({rq_ftq_p1_start[VPC_W-1:2], rq_ftq_p1_end} + 1'b1);
+    string block = pc_text(rq_ftq_p1_start);
+    if (rq_ras_p1_valid !== 1'b1 || rq_ras_p1_id !== rq_ftq_wr_id)
+      mismatch(block, "return-stack P1 write", $sformatf("id %0d", rq_ftq_wr_id),
+               $sformatf("valid %0d id %0d", rq_ras_p1_valid, rq_ras_p1_id));
+    else if (!ras_port_matches(rq_ras_p1_op, rq_ras_p1_addr, op, addr))
+      mismatch(block, $sformatf("return-stack action of id %0d", rq_ftq_wr_id), ras_op_text(op, addr),
+               ras_op_text(rq_ras_p1_op, rq_ras_p1_addr));
+    ras.predict(int'(rq_ftq_wr_id), op, addr);
+    ras_actions[op]++;
+    if (debug)
+      $display("DBG %0d ras P1 id %0d %s top %0d.%0d %s cp %0d", cycle, rq_ftq_wr_id, ras_op_text(op, addr),
+               ras.top_ref.push, ras.top_ref.index, pc_text(ras.top_address()), ras.top_pos);
+  endtask
+
+  // Fix: the top from the block's checkpoint, then the redirected
+  // instruction's own action, none for a flush
+  task automatic ras_fix();
+    int slot = int'(rq_bpu_fix_slot);
+    btype_t fixed_type = rq_ftq_fix_pd_type[slot*TYPE_W+:TYPE_W];
+    bit [RQ_FE_RAS_OP_W-1:0] op = rq_bpu_fix_flush === 1'b1 ? RQ_FE_RAS_NONE : stack_action(fixed_type);
+    vpc_t addr = vpc_t'({rq_ftq_fix_start[VPC_W-1:2], rq_bpu_fix_slot} + 1'b1);
+    string block = pc_text(rq_ftq_fix_start);
+    if (rq_ras_fix_valid !== 1'b1 || rq_ras_fix_id !== rq_bpu_fix_id)
+      mismatch(block, "return-stack fix", $sformatf("id %0d", rq_bpu_fix_id),
+               $sformatf("valid %0d id %0d", rq_ras_fix_valid, rq_ras_fix_id));
+    else if (!ras_port_matches(rq_ras_fix_op, rq_ras_fix_addr, op, addr))
+      mismatch(block, $sformatf("return-stack fix action of id %0d", rq_bpu_fix_id), ras_op_text(op, addr),
+               ras_op_text(rq_ras_fix_op, rq_ras_fix_addr));
+    if (debug)
+      $display("DBG %0d fix id %0d slot %0d flush %0d %s", cycle, rq_bpu_fix_id, slot, rq_bpu_fix_flush,
+               ras_op_text(op, addr));
+
+    // Only cause 3 redirects a return early, to the address of the block's
+    // checkpoint.
+    if (rq_bpu_fix_early === 1'b1 && rq_bpu_fix_flush !== 1'b1 && is_return(fixed_type)) begin
+      vpc_t expected = ras.address(ras.checkpoint[int'(rq_bpu_fix_id)]);
+      early_returns_checked++;
+      if (rq_bpu_fix_target !== expected)
+        mismatch(block, $sformatf("early redirect of the return in slot %0d", slot), pc_text(expected),
+                 pc_text(rq_bpu_fix_target));
+    end
+    ras.fix(int'(rq_bpu_fix_id), op, addr);
+    ras_fix_actions[op]++;
+  endtask
+
+  // The committed part takes the block's action in its decide cycle, when
+  // the FTQ frees the entry. It cannot wait for a write cycle, because P1
+  // may write the freed id again before then, and the new block's push would
+  // be taken for the trained one's.
+  task automatic ras_train(train_t block);
+    ras_ref_t pushed = ras_push_of(int'(block.id));
+    if (rq_ras_tr_valid !== 1'b1 || rq_ras_tr_id !== block.id)
+      mismatch(pc_text(block.start), "return-stack training", $sformatf("id %0d", block.id),
+               $sformatf("valid %0d id %0d", rq_ras_tr_valid, rq_ras_tr_id));
+
+    // a push trained while P1 or a fix writes a reference to it
+    if (ras.pushes(int'(block.id))) begin
+      if (rq_ftq_p1_valid === 1'b1 && (ras.checkpoint[rq_ftq_wr_id] == pushed ||
+                                        (ras.pushes(int'(rq_ftq_wr_id)) && ras.link[rq_ftq_wr_id] == pushed)))
+        ras_meets_p1++;
+      if (rq_bpu_fix_valid === 1'b1 && (ras.top_ref == pushed ||
+                                         (ras.pushes(int'(rq_bpu_fix_id)) && ras.link[rq_bpu_fix_id] == pushed)))
+        ras_meets_fix++;
+    end
+
+    ras.train(int'(block.id));
+    if (debug)
+      $display("DBG %0d ras train id %0d %s cp %0d top %0d.%0d %s", cycle, block.id,
+               ras_op_text(ras.action[block.id], ras.push_addr[block.id]), ras.top_pos, ras.top_ref.push,
+               ras.top_ref.index, pc_text(ras.top_address()));
+  endtask
+
   // Signals are taken at the rising edge, so each step sees its cycle's
   // values. The lookup goes before the cycle's training, which lands at the
   // end of the cycle.
   always @(posedge clk or negedge rst_n) begin
+    train_t decided;
     if (!rst_n) begin
       tage.reset();
       btb.reset();
+      ras.reset();
       pending.delete();
       foreach (written[id]) written[id].valid = 1'b0;
       foreach (model_end_taken[id]) model_end_taken[id] = '0;
@@ -408,15 +568,25 @@ module rq_fe_pred_chk #(
       if (rq_tage_walk_en === 1'b1) tage.walk_row(int'(rq_tage_walk_idx));
       if (rq_btb_walk_en === 1'b1) btb.walk_set(int'(rq_btb_walk_idx));
 
-      if (rq_ftq_p1_valid === 1'b1) check_p1();
+      ras_top_check();
+
+      if (rq_ftq_p1_valid === 1'b1) begin
+        check_p1();
+        ras_p1();
+      end else if (rq_ras_p1_valid === 1'b1) mismatch("-", "return-stack P1 write", "none", "a write");
+
+      if (rq_bpu_fix_valid === 1'b1) ras_fix();
+      else if (rq_ras_fix_valid === 1'b1) mismatch("-", "return-stack fix", "none", "a fix");
 
       if (rq_ftq_tr_pop === 1'b1) begin
         if (rq_ftq_tr_valid !== 1'b1) mismatch("-", "train pop", "a committed block", "no block");
         else begin
+          decided = popped();
           check_popped();
-          pending.push_back(popped());
+          ras_train(decided);
+          pending.push_back(decided);
         end
-      end
+      end else if (rq_ras_tr_valid === 1'b1) mismatch("-", "return-stack training", "only with a train pop", "alone");
 
       if (rq_tage_tr_apply === 1'b1) apply_training();
       else if (rq_btb_wr_en === 1'b1) mismatch("-", "BTB write", "only with a training apply", "alone");
@@ -431,6 +601,15 @@ module rq_fe_pred_chk #(
     $display("MEASURE pred_trainings %0d", trainings);
     $display("MEASURE pred_training_writes %0d", training_writes);
     $display("MEASURE pred_moved_counter_steps %0d", moved_counter_steps);
+    $display("MEASURE pred_returns_checked %0d", returns_checked);
+    $display("MEASURE pred_ras_tops_checked %0d", tops_checked);
+    $display("MEASURE pred_early_returns_checked %0d", early_returns_checked);
+    $display("MEASURE pred_ras_p1_push_pop_poppush %0d %0d %0d", ras_actions[RQ_FE_RAS_PUSH], ras_actions[RQ_FE_RAS_POP],
+             ras_actions[RQ_FE_RAS_POPPUSH]);
+    $display("MEASURE pred_ras_fix_push_pop_poppush %0d %0d %0d", ras_fix_actions[RQ_FE_RAS_PUSH],
+             ras_fix_actions[RQ_FE_RAS_POP], ras_fix_actions[RQ_FE_RAS_POPPUSH]);
+    $display("MEASURE pred_ras_train_meets_p1 %0d", ras_meets_p1);
+    $display("MEASURE pred_ras_train_meets_fix %0d", ras_meets_fix);
     $display("MEASURE pred_mismatches %0d", mismatches);
     if (p1_writes != 0 && blocks_checked == 0)
       $error("prediction checker: %0d blocks predicted and none checked", p1_writes);
@@ -443,7 +622,8 @@ bind rq_fe rq_fe_pred_chk #(
     .FTQ_ENTRIES(FTQ_ENTRIES),
     .T0_ROWS(T0_ROWS),
     .TAGE_ROWS(TAGE_ROWS),
-    .BTB_SETS(BTB_SETS)
+    .BTB_SETS(BTB_SETS),
+    .RAS_ENTRIES(RAS_ENTRIES)
 ) u_pred_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -460,6 +640,24 @@ bind rq_fe rq_fe_pred_chk #(
     .rq_ftq_p1_meta(rq_ftq_p1_meta),
     .rq_ftq_wr_id(rq_ftq_wr_id),
     .rq_ras_top_addr(rq_ras_top_addr),
+    .rq_ras_p1_valid(rq_ras_p1_valid),
+    .rq_ras_p1_id(rq_ras_p1_id),
+    .rq_ras_p1_op(rq_ras_p1_op),
+    .rq_ras_p1_addr(rq_ras_p1_addr),
+    .rq_ras_fix_valid(rq_ras_fix_valid),
+    .rq_ras_fix_id(rq_ras_fix_id),
+    .rq_ras_fix_op(rq_ras_fix_op),
+    .rq_ras_fix_addr(rq_ras_fix_addr),
+    .rq_ras_tr_valid(rq_ras_tr_valid),
+    .rq_ras_tr_id(rq_ras_tr_id),
+    .rq_bpu_fix_valid(rq_bpu_fix_valid),
+    .rq_bpu_fix_flush(rq_bpu_fix_flush),
+    .rq_bpu_fix_early(rq_bpu_fix_early),
+    .rq_bpu_fix_id(rq_bpu_fix_id),
+    .rq_bpu_fix_slot(rq_bpu_fix_slot),
+    .rq_bpu_fix_target(rq_bpu_fix_target),
+    .rq_ftq_fix_start(rq_ftq_fix_start),
+    .rq_ftq_fix_pd_type(rq_ftq_fix_pd_type),
     .rq_ftq_tr_valid(rq_ftq_tr_valid),
     .rq_ftq_tr_id(rq_ftq_tr_id),
     .rq_ftq_tr_start(rq_ftq_tr_start),
