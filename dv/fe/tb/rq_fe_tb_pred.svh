@@ -44,10 +44,97 @@ task automatic test_pred_btb_write_step();
                    u_dut.u_pred_chk.moved_counter_steps));
 endtask
 
+// Coroutine swaps: a function entered by a call hands control back with a
+// return and call (jalr x5, 0(x1)), and the caller resumes it with another
+// (jalr x1, 0(x5)) before it returns. Around them a call chain of random
+// depth, up to 18, wraps the committed stack, and an indirect call picks one
+// of two leaves. Every swap sits at a random slot.
+function automatic void gen_pred_ras_swaps(int count);
+  int top;
+  int entry[$];
+  int skip;
+  int coroutine;
+  int leaves[$];
+  prog = new();
+  for (int level = 0; level <= 18; level++) entry.push_back(prog.new_label());
+  coroutine = prog.new_label();
+  for (int leaf = 0; leaf < 2; leaf++) leaves.push_back(prog.new_label());
+
+  top = prog.here();
+  prog.fillers($urandom_range(2));
+  prog.jal(5'd1, entry[1]);
+  prog.fillers($urandom_range(2, 1));
+  prog.always_taken(top);
+
+  for (int level = 1; level <= 18; level++) begin
+    prog.align_to(prog.pc + 4 * $urandom_range(5));
+    prog.place(entry[level]);
+    prog.fillers($urandom_range(2));
+    skip = prog.new_label();
+    if (level < 18) begin
+      prog.cond(skip, COND_RANDOM, level < 12 ? 10 : 45, 0);
+      prog.jal(5'd1, entry[level+1]);
+    end
+    prog.place(skip);
+    if (level % 3 == 0) begin
+      prog.fillers($urandom_range(3));
+      prog.jal(5'd1, coroutine);
+      prog.fillers($urandom_range(2));
+      prog.emit(enc_jalr(5'd1, 5'd5, 12'd0));
+    end
+    if (level % 4 == 1) begin
+      prog.fillers($urandom_range(2));
+      prog.jalr(5'd1, 5'd6, TARGET_RANDOM, leaves);
+    end
+    prog.fillers($urandom_range(2));
+    prog.ret();
+  end
+
+  prog.align_to(prog.pc + 4 * $urandom_range(7));
+  prog.place(coroutine);
+  prog.fillers($urandom_range(3));
+  prog.emit(enc_jalr(5'd5, 5'd1, 12'd0));
+  prog.fillers($urandom_range(3));
+  prog.ret();
+  foreach (leaves[leaf]) begin
+    prog.align_to(prog.pc + 4 * $urandom_range(7));
+    prog.place(leaves[leaf]);
+    prog.fillers($urandom_range(2));
+    prog.ret();
+  end
+  prog.resolve();
+  prog.walk(CODE_BASE, count);
+endfunction
+
+// Return and call in P1, in fixes and in training, against the model's
+// whole return stack, with redirects out of order and flushes.
+task automatic test_pred_ras_swaps();
+  gen_pred_ras_swaps(60000);
+  backend_random();
+  u_backend.far_pct = 0;
+  u_backend.resolve_min = 4;
+  u_backend.resolve_max = 40;
+  u_backend.wrong_redirect_pct = 25;
+  u_backend.flush_permille = 4;
+  begin_path(600000);
+  run_path();
+  report_common();
+  check_event_counts();
+  if (u_dut.u_pred_chk.ras_actions[rq_fe_pred_pkg::RQ_FE_RAS_POPPUSH] < 1000)
+    fail($sformatf("pred_ras_swaps: only %0d blocks predicted with a return and call",
+                   u_dut.u_pred_chk.ras_actions[rq_fe_pred_pkg::RQ_FE_RAS_POPPUSH]));
+  if (u_dut.u_pred_chk.ras_fix_actions[rq_fe_pred_pkg::RQ_FE_RAS_POPPUSH] < 50)
+    fail($sformatf("pred_ras_swaps: only %0d fixes of a return and call",
+                   u_dut.u_pred_chk.ras_fix_actions[rq_fe_pred_pkg::RQ_FE_RAS_POPPUSH]));
+  if (u_dut.u_pred_chk.returns_checked < 1000)
+    fail($sformatf("pred_ras_swaps: only %0d return predictions checked", u_dut.u_pred_chk.returns_checked));
+endtask
+
 task automatic run_pred(string name, output bit found);
   found = 1;
   case (name)
     "pred_btb_write_step": test_pred_btb_write_step();
+    "pred_ras_swaps": test_pred_ras_swaps();
     default: found = 0;
   endcase
 endtask
