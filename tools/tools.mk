@@ -33,10 +33,11 @@ synth_cmd = $(SYN) tools/synth.tcl $(2) $(1) $(3) $(4) $(SYN_THREADS) "$(SYNTH_L
 
 # router, run under the stock OpenROAD flow
 PNR_EXE := $(shell command -v laypnr)
+PNR_CORES ?= $(shell nproc)
 
 # $(call pnr_cmd,<flow config>,<work folder>,<more variables>)
 pnr_cmd = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) \
-	OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(shell nproc) $(3)
+	OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) $(3)
 
 # equivalence check
 EQ := eqcheck
@@ -44,9 +45,11 @@ EQ_THREADS ?= $(shell nproc)
 eq_comma := ,
 eq_space := $(eq_comma:,=) $(eq_comma:,=)
 
-# $(call ref_cmd,<file list>,<top>,<reference file>,<parameters>)
+# $(call ref_cmd,<file list>,<top>,<reference file>,<parameters>,<macro libraries>)
+# The macros are read as library cells, so the check compares them at their
+# pins.
 ref_cmd = $(SYN) ref --top $(2) -o $(3) --findings $(3).findings --threads $(EQ_THREADS) \
-	$(addprefix -G,$(4)) -f $(1)
+	$(addprefix -G,$(4)) $(addprefix --lib ,$(5)) -f $(1)
 
 # $(call equiv_job,<top>,<job file>,<wall seconds>)
 # The job reads in/ref.v, in/net.v and the synthesis stages in/stages, one
