@@ -1,4 +1,4 @@
-# Timing constraints of Randers-IQ and the load-store unit, ASAP7 slow corner (times in ps)
+# Timing constraints of Randers-IQ, the load-store unit and the fetch front end, ASAP7 slow corner (times in ps)
 set clock_period 2500
 set input_max 600
 set input_min 30
