@@ -93,12 +93,12 @@ SYNTH_BUILD = $(if $(filter $(OTHER_BLOCKS),$(BLOCK)),$(BLOCK),$(BUILD))
 SYNTH_SOURCES_lsu := rtl/lsu/*
 SYNTH_SOURCES_fe := rtl/fe/* rtl/ram/*
 SYNTH_SOURCES = $(or $(SYNTH_SOURCES_$(BLOCK)),rtl/*.v rtl/*.vh rtl/$(BUILD)/*)
-# SYNTH_PARAMS sets parameters of the load-store unit for a trial synthesis
-# (FENCES=4), which goes in a folder of its own named after them, so the
-# shipped-size reports stay in build/synth/lsu.
+# SYNTH_PARAMS sets parameters of the load-store unit or the front end for a
+# trial synthesis (FENCES=4), which goes in a folder of its own named after
+# them, so the shipped-size reports stay in build/synth/<block>.
 SYNTH_PARAMS ?=
 synth_space := $(subst ,, )
-SYNTH_TAG = $(if $(and $(filter lsu,$(BLOCK)),$(strip $(SYNTH_PARAMS))),-$(subst $(synth_space),-,$(strip $(SYNTH_PARAMS))))
+SYNTH_TAG = $(if $(and $(filter $(OTHER_BLOCKS),$(BLOCK)),$(strip $(SYNTH_PARAMS))),-$(subst $(synth_space),-,$(strip $(SYNTH_PARAMS))))
 SYNTH_DIR = build/synth/$(SYNTH_BUILD)$(SYNTH_TAG)
 SYNTH_SDC := syn/rq_top.sdc
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -354,7 +354,7 @@ ifeq ($(BLOCK),fe)
 		echo "FE_NAMED_PATHS needs name, start, through and end for each path ($$fields fields)"; \
 		exit 1; \
 	fi
-	$(call synth_cmd,$(RTL_LIST_fe),$(RTL_TOP_fe),$(SYNTH_SDC),$(SYNTH_DIR),$(FE_KEEP),,,,,$(FE_NAMED_PATHS))
+	$(call synth_cmd,$(RTL_LIST_fe),$(RTL_TOP_fe),$(SYNTH_SDC),$(SYNTH_DIR),$(FE_KEEP),,,$(SYNTH_PARAMS),,$(FE_NAMED_PATHS))
 	@status=0; \
 	for name in $$(echo '$(FE_NAMED_PATHS)' | awk '{ for (i = 1; i <= NF; i += 4) print $$i }'); do \
 		grep -qs "^path $$name: arrival " $(SYNTH_DIR)/summary.txt || { echo "path $$name missing from $(SYNTH_DIR)/summary.txt"; status=1; }; \
@@ -370,13 +370,15 @@ endif
 # register starts at X, and the register-state invariant is left out because a
 # netlist has none of the internal names it reads. A netlist newer than the RTL
 # is reused. BLOCK=lsu runs the load-store unit's full-size netlist under
-# tb_lsu in build/gls-lsu.
-GLS_DIR := $(if $(filter lsu,$(BLOCK)),build/gls-lsu,build/gls)
+# tb_lsu in build/gls-lsu, and BLOCK=fe the front end's under tb_fe in
+# build/gls-fe, with the RAM macros' simulation models.
+GLS_DIR := $(if $(filter $(OTHER_BLOCKS),$(BLOCK)),build/gls-$(BLOCK),build/gls)
 GLS_NETLIST = $(SYNTH_DIR)/$(call RTL_TOP,$(BLOCK)).v
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GLS_TESTS = $(or $(TEST),$(if $(filter lsu,$(BLOCK)),hit,chain) reset_mid)
+GLS_FIRST_TEST := $(if $(filter lsu,$(BLOCK)),hit,$(if $(filter fe,$(BLOCK)),stream,chain))
+GLS_TESTS = $(or $(TEST),$(GLS_FIRST_TEST) reset_mid)
 GLS_RUNS = $(foreach test,$(GLS_TESTS),$(SYNTH_BUILD).$(test).$(SEED))
-GLS_TB_LIST := $(if $(filter lsu,$(BLOCK)),dv/lsu/tb.f,dv/tb.f)
+GLS_TB_LIST := $(if $(filter $(OTHER_BLOCKS),$(BLOCK)),dv/$(BLOCK)/tb.f,dv/tb.f)
 GLS_FILES = $(SIM_NETLIST_OPTS) $(call sim_define,RQ_GATE_LEVEL) build/synth/$(1)/$(call RTL_TOP,$(1)).v \
 	$(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(GLS_CELL_DIR)/empty.v -f $(GLS_DIR)/tb.f
 
@@ -384,10 +386,13 @@ $(GLS_NETLIST): $(call RTL_LIST,$(SYNTH_BUILD)) $(wildcard $(SYNTH_SOURCES)) $(S
 	@$(MAKE) --no-print-directory synth BUILD=$(BUILD)
 
 # The testbench without the checkers bound into the RTL units. The
-# load-store unit's reference model reads the RTL's include folders too.
+# reference models of the load-store unit and the front end read the RTL's
+# include folders too, and the front end's netlist needs the macro models.
 $(GLS_DIR)/tb.f: $(GLS_TB_LIST)
 	@mkdir -p $(GLS_DIR)
-	@{ $(if $(filter lsu,$(BLOCK)),grep '^+incdir+' $(call RTL_LIST,lsu);) sed '/checkers\.f/d' $(GLS_TB_LIST); } > $@
+	@{ $(if $(filter $(OTHER_BLOCKS),$(BLOCK)),grep '^+incdir+' $(call RTL_LIST,$(BLOCK));) \
+		$(if $(filter fe,$(BLOCK)),sed 's|//.*||' $(RAM_MODEL_LIST);) \
+		sed '/checkers\.f/d' $(GLS_TB_LIST); } > $@
 
 $(GLS_DIR)/%.result: TEST_DIR := $(GLS_DIR)
 $(GLS_DIR)/%.result: $(GLS_DIR)/tb.f FORCE
@@ -408,13 +413,19 @@ gls: $(GLS_NETLIST)
 # BLOCK=lsu lays out the load-store unit whole, as rq_lsu in build/pnr/lsu.
 # Its load queue is cut to 8 entries, because with 16 and 16 the layout came
 # to just over 40,000 cells.
+# BLOCK=fe lays out the front end unit by unit in build/pnr/fe, because with
+# all ten RAM macros it synthesizes to 47,117 cells even at its smallest legal
+# size. TAGE and the BTB keep their macros at full size, and only the FTQ is
+# cut, to 16 entries.
 PNR_BLOCK ?=
-PNR_BLOCKS ?= $(or $(PNR_BLOCK),$(if $(filter lsu,$(BLOCK)),rq_lsu,rq_bsy rq_rpl rq_stq rq_ren rq_fl rq_iqsel))
+FE_PNR_BLOCKS := rq_fe_btb rq_fe_ifu rq_fe_bpu rq_fe_ubtb rq_fe_ibuf rq_fe_ras rq_fe_ftq rq_fe_tage
+PNR_BLOCKS ?= $(or $(PNR_BLOCK),$(if $(filter lsu,$(BLOCK)),rq_lsu,$(if $(filter fe,$(BLOCK)),$(FE_PNR_BLOCKS),rq_bsy rq_rpl rq_stq rq_ren rq_fl rq_iqsel)))
 PNR_PARAMS ?=
 PNR_SPLIT_PARAMS = $(if $(filter split,$(BUILD)),SPLIT=1)
 PNR_PARAMS_rq_stq ?= $(PNR_SPLIT_PARAMS)
 PNR_PARAMS_rq_iqsel ?= $(PNR_SPLIT_PARAMS)
 PNR_PARAMS_rq_lsu ?= LQ_ENTRIES=8 SQ_ENTRIES=16 FENCES=8
+PNR_PARAMS_rq_fe_ftq ?= FTQ_ENTRIES=16
 PNR_WORK = $(PNR_DIR)/$(SYNTH_BUILD)/$*
 PNR_SUMMARIES = $(foreach block,$(PNR_BLOCKS),$(PNR_DIR)/$(SYNTH_BUILD)/$(block)/layout.txt)
 
@@ -473,7 +484,7 @@ equiv-%:
 	@mkdir -p $(PNR_WORK)/equiv/in
 	@cp -r $(PNR_WORK)/stages $(PNR_WORK)/equiv/in/stages
 	@cp $(PNR_WORK)/results/asap7/$*/base/6_final.v $(PNR_WORK)/equiv/in/net.v
-	$(call ref_cmd,$(PNR_WORK)/files.f,$*,$(PNR_WORK)/equiv/in/ref.v,$(or $(PNR_PARAMS),$(PNR_PARAMS_$*))) \
+	$(call ref_cmd,$(PNR_WORK)/files.f,$*,$(PNR_WORK)/equiv/in/ref.v,$(or $(PNR_PARAMS),$(PNR_PARAMS_$*)),$(if $(filter fe,$(BLOCK)),$(SYNTH_MACRO_LIBS))) \
 		> $(PNR_WORK)/equiv/ref.log 2>&1 || { tail -n 20 $(PNR_WORK)/equiv/ref.log; exit 1; }
 	@$(call equiv_job,$*,$(PNR_WORK)/equiv/job.yaml,$(EQUIV_WALL))
 	@start=$$(date +%s); \
