@@ -7,3 +7,4 @@ dv/fe/checkers/rq_fe_ifu_chk.sv
 dv/fe/checkers/rq_fe_ibuf_chk.sv
 dv/fe/checkers/rq_fe_bpu_chk.sv
 dv/fe/checkers/rq_fe_hist_chk.sv
+dv/fe/checkers/rq_fe_progress_chk.sv

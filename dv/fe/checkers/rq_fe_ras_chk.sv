@@ -11,10 +11,16 @@ module rq_fe_ras_chk #(
     rq_ras_top_addr,
     rq_ras_p1_valid,
     rq_ras_p1_id,
+    rq_ras_p1_op,
+    rq_ras_p1_addr,
     rq_ras_fix_valid,
     rq_ras_fix_id,
+    rq_ras_fix_op,
+    rq_ras_fix_addr,
     rq_ras_tr_valid,
     rq_ras_tr_id,
+    rq_ras_rd_id,
+    rq_ras_rd_addr,
     rq_ras_top,
     rq_ras_cp,
     rq_ras_ckpt,
@@ -36,10 +42,16 @@ module rq_fe_ras_chk #(
   input logic [VPC_W-1:0] rq_ras_top_addr;
   input logic rq_ras_p1_valid;
   input logic [ID_W-1:0] rq_ras_p1_id;
+  input logic [OP_W-1:0] rq_ras_p1_op;
+  input logic [VPC_W-1:0] rq_ras_p1_addr;
   input logic rq_ras_fix_valid;
   input logic [ID_W-1:0] rq_ras_fix_id;
+  input logic [OP_W-1:0] rq_ras_fix_op;
+  input logic [VPC_W-1:0] rq_ras_fix_addr;
   input logic rq_ras_tr_valid;
   input logic [ID_W-1:0] rq_ras_tr_id;
+  input logic [ID_W-1:0] rq_ras_rd_id;
+  input logic [VPC_W-1:0] rq_ras_rd_addr;
   input logic [REF_W-1:0] rq_ras_top;
   input logic [POS_W-1:0] rq_ras_cp;
   input logic [FTQ_ENTRIES*REF_W-1:0] rq_ras_ckpt;
@@ -102,6 +114,162 @@ module rq_fe_ras_chk #(
       end
     end
   end
+
+  // ideal stack
+  // A copy of the whole stack is kept for every block and restored by a fix.
+  // Levels run from the bottom, level 0 being the reset top. Depths outside
+  // 0 to RAS_ENTRIES - 1 keep no level, and once the committed depth leaves
+  // them the stack has lost returns, so the comparison stops.
+  typedef struct packed {
+    logic [RAS_ENTRIES-1:0][VPC_W-1:0] level;
+    int depth;
+  } ideal_t;
+
+  ideal_t ideal_top;
+  ideal_t ideal_ckpt[FTQ_ENTRIES];
+  logic [OP_W-1:0] ideal_op[FTQ_ENTRIES];
+  logic ideal_lost;
+  logic fixed;
+
+  function automatic ideal_t ideal_apply(input ideal_t prior, input logic [OP_W-1:0] op,
+                                         input logic [VPC_W-1:0] addr);
+    ideal_apply = prior;
+    case (op)
+      RQ_FE_RAS_PUSH: begin
+        ideal_apply.depth = prior.depth + 1;
+        if (ideal_apply.depth >= 0 && ideal_apply.depth < RAS_ENTRIES)
+          ideal_apply.level[ideal_apply.depth] = addr;
+      end
+      RQ_FE_RAS_POP: ideal_apply.depth = prior.depth - 1;
+      RQ_FE_RAS_POPPUSH:
+      if (prior.depth >= 0 && prior.depth < RAS_ENTRIES) ideal_apply.level[prior.depth] = addr;
+      default: ;
+    endcase
+  endfunction
+
+  function automatic logic ideal_shown(input ideal_t stack);
+    ideal_shown = stack.depth >= 0 && stack.depth < RAS_ENTRIES;
+  endfunction
+
+  function automatic logic [VPC_W-1:0] ideal_addr(input ideal_t stack);
+    ideal_addr = ideal_shown(stack) ? stack.level[stack.depth[POS_W-1:0]] : '0;
+  endfunction
+
+  ideal_t ideal_trained;
+  assign ideal_trained = ideal_apply(ideal_ckpt[rq_ras_tr_id], ideal_op[rq_ras_tr_id], '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ideal_top <= '0;
+      ideal_lost <= 1'b0;
+      fixed <= 1'b0;
+      for (int block = 0; block < FTQ_ENTRIES; block++) begin
+        ideal_ckpt[block] <= '0;
+        ideal_op[block] <= RQ_FE_RAS_NONE;
+      end
+    end else begin
+      fixed <= rq_ras_fix_valid;
+      if (rq_ras_fix_valid) begin
+        ideal_top <= ideal_apply(ideal_ckpt[rq_ras_fix_id], rq_ras_fix_op, rq_ras_fix_addr);
+        ideal_op[rq_ras_fix_id] <= rq_ras_fix_op;
+      end else if (rq_ras_p1_valid) begin
+        ideal_top <= ideal_apply(ideal_top, rq_ras_p1_op, rq_ras_p1_addr);
+        ideal_ckpt[rq_ras_p1_id] <= ideal_top;
+        ideal_op[rq_ras_p1_id] <= rq_ras_p1_op;
+      end
+      if (rq_ras_tr_valid && !ideal_shown(ideal_trained)) ideal_lost <= 1'b1;
+    end
+  end
+
+  logic top_checked;
+  logic rd_checked;
+
+  assign top_checked = !ideal_lost && ideal_shown(ideal_top);
+  assign rd_checked = !ideal_lost && live[rq_ras_rd_id] && ideal_shown(ideal_ckpt[rq_ras_rd_id]);
+
+  // Past an overflow the comparison above stops for good. This second ideal
+  // stack keeps a slot per committed position with the level that wrote it,
+  // and compares only while the top level's slot still holds that level,
+  // so it goes on checking once the calls come back within the stack.
+  typedef struct packed {
+    logic [RAS_ENTRIES-1:0][VPC_W-1:0] addr;
+    logic [RAS_ENTRIES-1:0][31:0] level;
+    int depth;
+  } slots_t;
+
+  localparam int NO_LEVEL = 32'h8000_0000;
+
+  slots_t slots_top;
+  slots_t slots_ckpt[FTQ_ENTRIES];
+
+  function automatic slots_t slots_apply(input slots_t prior, input logic [OP_W-1:0] op,
+                                         input logic [VPC_W-1:0] addr);
+    slots_apply = prior;
+    if (op == RQ_FE_RAS_PUSH) slots_apply.depth = prior.depth + 1;
+    if (op == RQ_FE_RAS_POP) slots_apply.depth = prior.depth - 1;
+    if (op == RQ_FE_RAS_PUSH || op == RQ_FE_RAS_POPPUSH) begin
+      slots_apply.addr[slots_apply.depth[POS_W-1:0]]  = addr;
+      slots_apply.level[slots_apply.depth[POS_W-1:0]] = slots_apply.depth;
+    end
+  endfunction
+
+  function automatic slots_t slots_reset();
+    slots_reset = '0;
+    for (int position = 1; position < RAS_ENTRIES; position++) slots_reset.level[position] = NO_LEVEL;
+  endfunction
+
+  function automatic logic slots_intact(input slots_t stack);
+    slots_intact = stack.level[stack.depth[POS_W-1:0]] == stack.depth;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slots_top <= slots_reset();
+      for (int block = 0; block < FTQ_ENTRIES; block++) slots_ckpt[block] <= slots_reset();
+    end else if (rq_ras_fix_valid) begin
+      slots_top <= slots_apply(slots_ckpt[rq_ras_fix_id], rq_ras_fix_op, rq_ras_fix_addr);
+    end else if (rq_ras_p1_valid) begin
+      slots_top <= slots_apply(slots_top, rq_ras_p1_op, rq_ras_p1_addr);
+      slots_ckpt[rq_ras_p1_id] <= slots_top;
+    end
+  end
+
+  logic intact;
+  assign intact = slots_intact(slots_top);
+
+  // comparison counts
+  int top_compares;
+  int intact_compares;
+  int fix_compares;
+  int rd_compares;
+  int deepest;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      top_compares <= 0;
+      intact_compares <= 0;
+      fix_compares <= 0;
+      rd_compares <= 0;
+      deepest <= 0;
+    end else begin
+      top_compares <= top_compares + int'(top_checked);
+      intact_compares <= intact_compares + int'(intact);
+      fix_compares <= fix_compares + int'(top_checked && fixed);
+      rd_compares <= rd_compares + int'(rd_checked);
+      if (top_checked && ideal_top.depth > deepest) deepest <= ideal_top.depth;
+    end
+  end
+
+  final
+    $display(
+        "IDEAL ras top_compares %0d intact_compares %0d after_fix %0d ckpt_compares %0d deepest %0d lost %0d",
+        top_compares,
+        intact_compares,
+        fix_compares,
+        rd_compares,
+        deepest,
+        ideal_lost
+    );
 
   function automatic logic names_retired(input logic [REF_W-1:0] value,
                                          input logic [FTQ_ENTRIES-1:0] dead);
@@ -211,6 +379,44 @@ module rq_fe_ras_chk #(
         "pop then push of block %0d trains with link %h", $sampled(rq_ras_tr_id), $sampled(tr_link)
     );
 
+  // against the ideal stack
+  a_top_ideal :
+  assert property (@(posedge clk) disable iff (!rst_n) top_checked |-> rq_ras_top_addr == ideal_addr(
+      ideal_top
+  ))
+  else
+    $error(
+        "top %h after %s, ideal top %h at depth %0d",
+        $sampled(rq_ras_top_addr),
+        $sampled(fixed) ? "a fix" : "P1",
+        $sampled(ideal_addr(ideal_top)),
+        $sampled(ideal_top.depth)
+    );
+
+  a_top_intact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      intact |-> rq_ras_top_addr == slots_top.addr[slots_top.depth[POS_W-1:0]])
+  else
+    $error(
+        "top %h, slot %0d written at level %0d holds %h",
+        $sampled(rq_ras_top_addr),
+        $sampled(slots_top.depth[POS_W-1:0]),
+        $sampled(slots_top.depth),
+        $sampled(slots_top.addr[slots_top.depth[POS_W-1:0]])
+    );
+
+  a_ckpt_ideal :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_checked |-> rq_ras_rd_addr == ideal_addr(
+      ideal_ckpt[rq_ras_rd_id]
+  ))
+  else
+    $error(
+        "checkpoint of block %0d reads %h, ideal %h",
+        $sampled(rq_ras_rd_id),
+        $sampled(rq_ras_rd_addr),
+        $sampled(ideal_addr(ideal_ckpt[rq_ras_rd_id]))
+    );
+
   // outputs
   a_top_addr_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rq_ras_top_addr))
@@ -228,10 +434,16 @@ bind rq_fe_ras rq_fe_ras_chk #(
     .rq_ras_top_addr(rq_ras_top_addr),
     .rq_ras_p1_valid(rq_ras_p1_valid),
     .rq_ras_p1_id(rq_ras_p1_id),
+    .rq_ras_p1_op(rq_ras_p1_op),
+    .rq_ras_p1_addr(rq_ras_p1_addr),
     .rq_ras_fix_valid(rq_ras_fix_valid),
     .rq_ras_fix_id(rq_ras_fix_id),
+    .rq_ras_fix_op(rq_ras_fix_op),
+    .rq_ras_fix_addr(rq_ras_fix_addr),
     .rq_ras_tr_valid(rq_ras_tr_valid),
     .rq_ras_tr_id(rq_ras_tr_id),
+    .rq_ras_rd_id(rq_ras_rd_id),
+    .rq_ras_rd_addr(rq_ras_rd_addr),
     .rq_ras_top(rq_ras_top_q),
     .rq_ras_cp(rq_ras_cp_q),
     .rq_ras_ckpt(rq_ras_ckpt_q),
