@@ -496,7 +496,7 @@ mutants-ci:
 
 # formal proofs with sby, one run per <file>.<task> of formal/, two at a time
 FORMAL_DIR := build/formal
-FORMAL_RUNS ?= fl.avec fl.pool iqsel.order iqsel.firm iqsel.bound iqsel.order_split iqsel.firm_split lsu_fwd.search lsu_fwd.search32 lsu_fwd.corners lsu_lq.valid lsu_lq.viol lsu_drain.order lsu_drain.order4 lsu_retry.bmc lsu_fence.bmc lsu_fence.bound2
+FORMAL_RUNS ?= fl.avec fl.pool iqsel.order iqsel.firm iqsel.bound iqsel.order_split iqsel.firm_split lsu_fwd.search lsu_fwd.search32 lsu_fwd.corners lsu_lq.valid lsu_lq.viol lsu_drain.order lsu_drain.order4 lsu_retry.bmc lsu_fence.bmc lsu_fence.bound2 fe_ras.ideal fe_ras.ideal_wide fe_ras.reach fe_progress.fetch fe_progress.fetch_reach fe_progress.train fe_progress.train_reach
 FORMAL_TIMEOUT ?= 600
 
 formal:
