@@ -8,7 +8,10 @@ module rq_fe_ftq_chk #(
     clk,
     rst_n,
     rq_ftq_p1_valid,
+    rq_ftq_p1_fields,
+    rq_ftq_wr_id,
     rq_ftq_fetch_valid,
+    rq_ftq_fetch_id,
     rq_ftq_fetch_adv,
     rq_ftq_fetch_rewind,
     rq_ftq_fetch_rewind_id,
@@ -21,6 +24,7 @@ module rq_fe_ftq_chk #(
     rq_bpu_fix_slot,
     rq_ftq_commit,
     rq_ftq_tr_valid,
+    rq_ftq_tr_id,
     rq_ftq_tr_fields,
     rq_ftq_tr_pop,
     rq_ftq_pf_valid,
@@ -44,11 +48,17 @@ module rq_fe_ftq_chk #(
   localparam VPC_W = PC_W - 2;
   localparam TR_W = 3 * VPC_W + 2 * RQ_FE_SLOT_W + 3 + RQ_FE_HIST_W + RQ_FE_SLOTS +
       RQ_FE_SLOTS * (RQ_FE_BTB_WAY_W + 2 * RQ_FE_TYPE_W + RQ_FE_META_W);
+  // prediction-time fields, the head of the training bundle
+  localparam P1_W = 2 * VPC_W + RQ_FE_SLOT_W + 2 + RQ_FE_HIST_W + RQ_FE_SLOTS +
+      RQ_FE_SLOTS * (RQ_FE_BTB_WAY_W + RQ_FE_TYPE_W + RQ_FE_META_W);
 
   input logic clk;
   input logic rst_n;
   input logic rq_ftq_p1_valid;
+  input logic [P1_W-1:0] rq_ftq_p1_fields;
+  input logic [ID_W-1:0] rq_ftq_wr_id;
   input logic rq_ftq_fetch_valid;
+  input logic [ID_W-1:0] rq_ftq_fetch_id;
   input logic rq_ftq_fetch_adv;
   input logic rq_ftq_fetch_rewind;
   input logic [ID_W-1:0] rq_ftq_fetch_rewind_id;
@@ -61,6 +71,7 @@ module rq_fe_ftq_chk #(
   input logic [RQ_FE_SLOT_W-1:0] rq_bpu_fix_slot;
   input logic [RQ_FE_CMT_W-1:0] rq_ftq_commit;
   input logic rq_ftq_tr_valid;
+  input logic [ID_W-1:0] rq_ftq_tr_id;
   input logic [TR_W-1:0] rq_ftq_tr_fields;
   input logic rq_ftq_tr_pop;
   input logic rq_ftq_pf_valid;
@@ -319,6 +330,111 @@ module rq_fe_ftq_chk #(
   ))
   else $error("prefetch line unknown");
 
+  // Pointer order and training of every surviving block exactly once, as
+  // proved by the fe_ftq tasks of formal/. The model numbers blocks by the
+  // interface's id rule and keeps each block's prediction-time fields.
+  logic [PTR_W-1:0] model_predict;
+  logic [PTR_W-1:0] model_fetch;
+  logic [PTR_W-1:0] model_commit;
+  logic [PTR_W-1:0] model_train;
+  logic [P1_W-1:0] model_fields[FTQ_ENTRIES];
+
+  logic model_write;
+  logic [PTR_W-1:0] model_fix_ptr;
+  logic model_fix_drop;
+  logic [PTR_W-1:0] model_fix_next;
+  logic [PTR_W-1:0] model_rewind_ptr;
+  logic [PTR_W-1:0] model_live;
+  logic [PTR_W-1:0] model_committed;
+  logic [PTR_W-1:0] model_fetched;
+  logic [P1_W-1:0] model_oldest;
+
+  assign model_write = rq_ftq_p1_valid && !rq_bpu_fix_valid;
+  assign model_fix_ptr = model_train + id_distance(rq_bpu_fix_id, model_train[ID_W-1:0]);
+  assign model_fix_drop = rq_bpu_fix_flush &&
+      rq_bpu_fix_slot == model_fields[rq_bpu_fix_id][P1_W-VPC_W+:RQ_FE_SLOT_W];
+  assign model_fix_next = model_fix_drop ? model_fix_ptr : model_fix_ptr + 1'b1;
+  assign model_rewind_ptr = model_train + id_distance(rq_ftq_fetch_rewind_id, model_train[ID_W-1:0]);
+  assign model_live = model_predict - model_train;
+  assign model_committed = model_commit - model_train;
+  assign model_fetched = model_fetch - model_train;
+  assign model_oldest = model_fields[model_train[ID_W-1:0]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_predict <= '0;
+      model_fetch <= '0;
+      model_commit <= '0;
+      model_train <= '0;
+    end else begin
+      if (rq_bpu_fix_valid) begin
+        model_predict <= model_fix_next;
+        model_fetch <= model_fix_next;
+      end else begin
+        model_predict <= model_predict + PTR_W'(model_write);
+        model_fetch <= rq_ftq_fetch_rewind ? model_rewind_ptr : model_fetch + PTR_W'(rq_ftq_fetch_adv);
+      end
+      if (rq_bpu_fix_valid && rq_bpu_fix_flush) model_commit <= model_fix_next;
+      else model_commit <= model_commit + PTR_W'(rq_ftq_commit);
+      model_train <= model_train + PTR_W'(rq_ftq_tr_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && model_write) model_fields[model_predict[ID_W-1:0]] <= rq_ftq_p1_fields;
+  end
+
+  // rules the proof assumes that the checks above leave out
+  a_rewind_uncommitted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_ftq_fetch_rewind && !rq_bpu_fix_valid |-> committed <= rewind_from_train &&
+      rewind_from_train < fetched &&
+      PTR_W'(rq_ftq_commit) <= rewind_from_train - committed)
+  else $error("fetch rewound to block %0d, which is committed or not yet fetched",
+              $sampled(rq_ftq_fetch_rewind_id));
+
+  a_commit_fetched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      PTR_W'(rq_ftq_commit) <= fetched - committed)
+  else $error("commit of %0d blocks passes the fetch pointer", $sampled(rq_ftq_commit));
+
+  a_fix_commit_older :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_bpu_fix_valid |-> fix_from_commit < uncommitted &&
+      PTR_W'(rq_ftq_commit) <= fix_from_commit + PTR_W'(!rq_bpu_fix_flush && !rq_bpu_fix_early))
+  else $error("commit of %0d blocks in the apply cycle of a fix of block %0d",
+              $sampled(rq_ftq_commit), $sampled(rq_bpu_fix_id));
+
+  // proved properties
+  a_pointer_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live <= PTR_W'(FTQ_ENTRIES) && committed <= fetched && fetched <= prefetched &&
+      prefetched <= live && rq_ftq_count == live)
+  else $error("FTQ pointers out of order: train %0d, commit %0d, fetch %0d, prefetch %0d, predict %0d",
+              $sampled(rq_ftq_train), $sampled(rq_ftq_commit_ptr), $sampled(rq_ftq_fetch),
+              $sampled(rq_ftq_prefetch), $sampled(rq_ftq_predict));
+
+  a_model_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_ftq_predict == model_predict && rq_ftq_fetch == model_fetch &&
+      rq_ftq_commit_ptr == model_commit && rq_ftq_train == model_train &&
+      rq_ftq_wr_id == model_predict[ID_W-1:0] &&
+      rq_ftq_fetch_valid == (model_fetch != model_predict) &&
+      rq_ftq_fetch_id == model_fetch[ID_W-1:0] && model_live <= PTR_W'(FTQ_ENTRIES) &&
+      model_committed <= model_fetched && model_fetched <= model_live)
+  else $error("FTQ pointers differ from the id rule: predict %0d (%0d), fetch %0d (%0d), commit %0d (%0d), train %0d (%0d)",
+              $sampled(rq_ftq_predict), $sampled(model_predict), $sampled(rq_ftq_fetch),
+              $sampled(model_fetch), $sampled(rq_ftq_commit_ptr), $sampled(model_commit),
+              $sampled(rq_ftq_train), $sampled(model_train));
+
+  a_train_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_ftq_tr_valid == (model_commit != model_train) &&
+      (!rq_ftq_tr_valid || (rq_ftq_tr_id == model_train[ID_W-1:0] &&
+      rq_ftq_tr_fields[TR_W-1-:P1_W] == model_oldest)))
+  else $error("training of block %0d does not read the oldest committed block as written",
+              $sampled(rq_ftq_tr_id));
+
 endmodule
 
 bind rq_fe_ftq rq_fe_ftq_chk #(
@@ -328,7 +444,21 @@ bind rq_fe_ftq rq_fe_ftq_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .rq_ftq_p1_valid(rq_ftq_p1_valid),
+    .rq_ftq_p1_fields({
+      rq_ftq_p1_start,
+      rq_ftq_p1_oor,
+      rq_ftq_p1_end,
+      rq_ftq_p1_taken,
+      rq_ftq_p1_target,
+      rq_ftq_p1_hist_idx,
+      rq_ftq_p1_btb_hit,
+      rq_ftq_p1_btb_way,
+      rq_ftq_p1_btb_type,
+      rq_ftq_p1_meta
+    }),
+    .rq_ftq_wr_id(rq_ftq_wr_id),
     .rq_ftq_fetch_valid(rq_ftq_fetch_valid),
+    .rq_ftq_fetch_id(rq_ftq_fetch_id),
     .rq_ftq_fetch_adv(rq_ftq_fetch_adv),
     .rq_ftq_fetch_rewind(rq_ftq_fetch_rewind),
     .rq_ftq_fetch_rewind_id(rq_ftq_fetch_rewind_id),
@@ -341,6 +471,7 @@ bind rq_fe_ftq rq_fe_ftq_chk #(
     .rq_bpu_fix_slot(rq_bpu_fix_slot),
     .rq_ftq_commit(rq_ftq_commit),
     .rq_ftq_tr_valid(rq_ftq_tr_valid),
+    .rq_ftq_tr_id(rq_ftq_tr_id),
     .rq_ftq_tr_fields({
       rq_ftq_tr_start,
       rq_ftq_tr_oor,
