@@ -496,7 +496,7 @@ mutants-ci:
 
 # formal proofs with sby, one run per <file>.<task> of formal/, two at a time
 FORMAL_DIR := build/formal
-FORMAL_RUNS ?= fl.avec fl.pool iqsel.order iqsel.firm iqsel.bound iqsel.order_split iqsel.firm_split lsu_fwd.search lsu_fwd.search32 lsu_fwd.corners lsu_lq.valid lsu_lq.viol lsu_drain.order lsu_drain.order4 lsu_retry.bmc lsu_fence.bmc lsu_fence.bound2
+FORMAL_RUNS ?= fl.avec fl.pool iqsel.order iqsel.firm iqsel.bound iqsel.order_split iqsel.firm_split lsu_fwd.search lsu_fwd.search32 lsu_fwd.corners lsu_lq.valid lsu_lq.viol lsu_drain.order lsu_drain.order4 lsu_retry.bmc lsu_fence.bmc lsu_fence.bound2 fe_ftq.order4 fe_ftq.order8 fe_ftq.corners fe_ibuf.order8 fe_ibuf.order12 fe_ibuf.corners
 FORMAL_TIMEOUT ?= 600
 
 formal:
