@@ -435,6 +435,38 @@ module rq_fe_ftq_chk #(
   else $error("training of block %0d does not read the oldest committed block as written",
               $sampled(rq_ftq_tr_id));
 
+  // how often the order checks met each event
+  int written_count;
+  int trained_count;
+  int fix_count;
+  int dropped_count;
+  int rewind_count;
+  int full_count;
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      written_count <= written_count + int'(model_write);
+      trained_count <= trained_count + int'(rq_ftq_tr_pop);
+      fix_count <= fix_count + int'(rq_bpu_fix_valid);
+      if (rq_bpu_fix_valid) dropped_count <= dropped_count + int'(PTR_W'(model_predict - model_fix_next));
+      rewind_count <= rewind_count + int'(rq_ftq_fetch_rewind && !rq_bpu_fix_valid);
+      full_count <= full_count + int'(model_live == PTR_W'(FTQ_ENTRIES));
+    end
+  end
+
+  initial begin
+    written_count = 0;
+    trained_count = 0;
+    fix_count = 0;
+    dropped_count = 0;
+    rewind_count = 0;
+    full_count = 0;
+  end
+
+  final
+    $display("ORDER ftq written %0d trained %0d fixes %0d dropped %0d rewinds %0d full_cycles %0d",
+             written_count, trained_count, fix_count, dropped_count, rewind_count, full_count);
+
 endmodule
 
 bind rq_fe_ftq rq_fe_ftq_chk #(

@@ -250,6 +250,35 @@ module rq_fe_ibuf_chk #(
   else $error("instruction queue count %0d with %0d instructions written and not taken",
               $sampled(rq_ibuf_count), $sampled(shadow_held));
 
+  // how often the order checks met each event
+  int written_count;
+  int taken_count;
+  int cleared_count;
+  int stalled_count;
+  int full_count;
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      written_count <= written_count + int'(rq_ifu_ib_count);
+      taken_count <= taken_count + shadow_taken;
+      cleared_count <= cleared_count + (rq_ibuf_clear ? shadow_held : 0);
+      stalled_count <= stalled_count + int'(!rq_fe_dec_ready && shadow_held != 0);
+      full_count <= full_count + int'(shadow_held == IBUF_ENTRIES);
+    end
+  end
+
+  initial begin
+    written_count = 0;
+    taken_count = 0;
+    cleared_count = 0;
+    stalled_count = 0;
+    full_count = 0;
+  end
+
+  final
+    $display("ORDER ibuf written %0d taken %0d cleared %0d stalled_cycles %0d full_cycles %0d",
+             written_count, taken_count, cleared_count, stalled_count, full_count);
+
 endmodule
 
 bind rq_fe_ibuf rq_fe_ibuf_chk #(
