@@ -436,12 +436,12 @@ module rq_fe_ftq_chk #(
               $sampled(rq_ftq_tr_id));
 
   // how often the order checks met each event
-  int written_count;
-  int trained_count;
-  int fix_count;
-  int dropped_count;
-  int rewind_count;
-  int full_count;
+  int written_count = 0;
+  int trained_count = 0;
+  int fix_count = 0;
+  int dropped_count = 0;
+  int rewind_count = 0;
+  int full_count = 0;
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -452,15 +452,6 @@ module rq_fe_ftq_chk #(
       rewind_count <= rewind_count + int'(rq_ftq_fetch_rewind && !rq_bpu_fix_valid);
       full_count <= full_count + int'(model_live == PTR_W'(FTQ_ENTRIES));
     end
-  end
-
-  initial begin
-    written_count = 0;
-    trained_count = 0;
-    fix_count = 0;
-    dropped_count = 0;
-    rewind_count = 0;
-    full_count = 0;
   end
 
   final

@@ -246,16 +246,16 @@ module rq_fe_ibuf_chk #(
 
   a_held_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      shadow_held <= IBUF_ENTRIES && rq_ibuf_count == shadow_held)
+      shadow_held <= IBUF_ENTRIES && int'(rq_ibuf_count) == shadow_held)
   else $error("instruction queue count %0d with %0d instructions written and not taken",
               $sampled(rq_ibuf_count), $sampled(shadow_held));
 
   // how often the order checks met each event
-  int written_count;
-  int taken_count;
-  int cleared_count;
-  int stalled_count;
-  int full_count;
+  int written_count = 0;
+  int taken_count = 0;
+  int cleared_count = 0;
+  int stalled_count = 0;
+  int full_count = 0;
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -265,14 +265,6 @@ module rq_fe_ibuf_chk #(
       stalled_count <= stalled_count + int'(!rq_fe_dec_ready && shadow_held != 0);
       full_count <= full_count + int'(shadow_held == IBUF_ENTRIES);
     end
-  end
-
-  initial begin
-    written_count = 0;
-    taken_count = 0;
-    cleared_count = 0;
-    stalled_count = 0;
-    full_count = 0;
   end
 
   final
