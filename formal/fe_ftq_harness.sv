@@ -149,7 +149,7 @@ module fe_ftq_harness #(
 
   // the unit's entries, for the checker's proof aid
   reg [N*SLOT_W-1:0] entry_slot;
-  reg [N*SEQ_W-1:0] entry_seq;
+  reg [ N*SEQ_W-1:0] entry_seq;
   always @*
     for (int e = 0; e < N; e++) begin
       entry_slot[e*SLOT_W+:SLOT_W] = u_ftq.rq_ftq_start_q[e*VPC_W+:SLOT_W];
@@ -202,8 +202,9 @@ module fe_ftq_harness #(
 
   // interface rules on this cycle's inputs, in the checker's numbering
   wire [PTR_W-1:0] live = predict_q - train_q;
-  wire [PTR_W-1:0] uncommitted = predict_q - commit_q;
+  wire [PTR_W-1:0] committed = commit_q - train_q;
   wire [PTR_W-1:0] fetched = fetch_q - train_q;
+  wire [PTR_W-1:0] uncommitted = predict_q - commit_q;
   wire [PTR_W-1:0] fix_from_commit = {1'b0, ID_W'(rq_bpu_fix_id - commit_q[ID_W-1:0])};
   wire [PTR_W-1:0] rewind_from_train = {1'b0, ID_W'(rq_ftq_fetch_rewind_id - train_q[ID_W-1:0])};
   wire [PTR_W-1:0] commit_count = {{(PTR_W - 3) {1'b0}}, rq_ftq_commit};
@@ -213,11 +214,12 @@ module fe_ftq_harness #(
 
   // Fetch steps only onto a block. It rewinds only to a block it has passed
   // whose end was never presented, so that block is not committed, not even
-  // in this cycle.
-  wire [PTR_W-1:0] committed = commit_q - train_q;
-  wire fetch_ok = (!rq_ftq_fetch_adv || rq_ftq_fetch_rewind || fetch_q != predict_q || rq_ftq_p1_valid) &&
-      (!rq_ftq_fetch_rewind || (commit_count <= rewind_from_train - committed && committed <= rewind_from_train &&
-      rewind_from_train < fetched));
+  // in this cycle. A fix overrides both.
+  wire advance_ok = !rq_ftq_fetch_adv || rq_ftq_fetch_rewind || fetch_q != predict_q ||
+      rq_ftq_p1_valid;
+  wire rewind_ok = !rq_ftq_fetch_rewind || (committed <= rewind_from_train &&
+      rewind_from_train < fetched && commit_count <= rewind_from_train - committed);
+  wire fetch_ok = rq_bpu_fix_valid || (advance_ok && rewind_ok);
 
   // A fix names a live uncommitted block. Commits in its cycle take only
   // older blocks, or the block itself after a backend redirect.
@@ -235,7 +237,8 @@ module fe_ftq_harness #(
     if (rst_n) begin
       full_queue : cover (live == N);
       flush_drop : cover (rq_bpu_fix_valid && chk.fix_drop && live > 2'd2);
-      rewind_back : cover (rq_ftq_fetch_rewind && !rq_bpu_fix_valid && fetched - rewind_from_train >= 2'd2);
+      rewind_back :
+      cover (rq_ftq_fetch_rewind && !rq_bpu_fix_valid && fetched - rewind_from_train >= 2'd2);
       wrapped_pop : cover (rq_ftq_tr_pop && train_q[ID_W] && committed > 1'b1);
     end
 

@@ -96,13 +96,13 @@ module rq_fe_ftq_order_chk #(
   always @(posedge clk or negedge rst_n)
     if (!rst_n) begin
       predict_q <= {PTR_W{1'b0}};
-      fetch_q <= {PTR_W{1'b0}};
-      commit_q <= {PTR_W{1'b0}};
-      train_q <= {PTR_W{1'b0}};
+      fetch_q   <= {PTR_W{1'b0}};
+      commit_q  <= {PTR_W{1'b0}};
+      train_q   <= {PTR_W{1'b0}};
     end else begin
       if (rq_bpu_fix_valid) begin
         predict_q <= fix_next;
-        fetch_q <= fix_next;
+        fetch_q   <= fix_next;
       end else begin
         predict_q <= predict_q + write;
         if (rq_ftq_fetch_rewind) fetch_q <= rewind_ptr;

@@ -117,6 +117,38 @@ module rq_fe_ibuf_order_chk #(
     seq_fault = value[2];
   endfunction
 
+  // an instruction as an entry holds it and as decode shows it
+  localparam ENTRY_W = INSN_W + 2 * VPC_W + ID_W + 3;
+  localparam VIEW_W = INSN_W + 2 * PC_W + ID_W + 3;
+
+  function automatic [ENTRY_W-1:0] seq_entry;
+    input [SEQ_W-1:0] value;
+    seq_entry = {
+      seq_word(value),
+      seq_pc(value),
+      seq_id(value),
+      seq_end(value),
+      seq_taken(value),
+      seq_target(value),
+      seq_fault(value)
+    };
+  endfunction
+
+  function automatic [VIEW_W-1:0] seq_view;
+    input [SEQ_W-1:0] value;
+    seq_view = {
+      seq_word(value),
+      seq_pc(value),
+      2'b00,
+      seq_id(value),
+      seq_end(value),
+      seq_taken(value),
+      seq_target(value),
+      2'b00,
+      seq_fault(value)
+    };
+  endfunction
+
   // sequence numbers of the next instruction written and the next one decode
   // should see
   reg [SEQ_W-1:0] wr_seq_q;
@@ -150,23 +182,21 @@ module rq_fe_ibuf_order_chk #(
     end
 
   // decode port: the next instructions in order, and zeros in empty slots
+  reg [VIEW_W-1:0] view;
   reg port_ok;
-  reg [SEQ_W-1:0] seq;
   always @* begin
     port_ok = 1'b1;
     for (int i = 0; i < SLOTS; i++) begin
-      seq = rd_seq_q + SEQ_W'(i);
-      if (rq_fe_dec_valid[i]) begin
-        if (rq_fe_dec_word[i*INSN_W+:INSN_W] != seq_word(seq) ||
-            rq_fe_dec_pc[i*PC_W+:PC_W] != {seq_pc(seq), 2'b00} ||
-            rq_fe_dec_ftq_id[i*ID_W+:ID_W] != seq_id(seq) ||
-            rq_fe_dec_block_end[i] != seq_end(seq) || rq_fe_dec_pred_taken[i] != seq_taken(seq) ||
-            rq_fe_dec_pred_target[i*PC_W+:PC_W] != {seq_target(seq), 2'b00} ||
-            rq_fe_dec_fault[i] != seq_fault(seq))
-          port_ok = 1'b0;
-      end else if (rq_fe_dec_word[i*INSN_W+:INSN_W] != 0 || rq_fe_dec_pc[i*PC_W+:PC_W] != 0 ||
-          rq_fe_dec_ftq_id[i*ID_W+:ID_W] != 0 || rq_fe_dec_block_end[i] || rq_fe_dec_pred_taken[i] ||
-          rq_fe_dec_pred_target[i*PC_W+:PC_W] != 0 || rq_fe_dec_fault[i])
+      view = {
+        rq_fe_dec_word[i*INSN_W+:INSN_W],
+        rq_fe_dec_pc[i*PC_W+:PC_W],
+        rq_fe_dec_ftq_id[i*ID_W+:ID_W],
+        rq_fe_dec_block_end[i],
+        rq_fe_dec_pred_taken[i],
+        rq_fe_dec_pred_target[i*PC_W+:PC_W],
+        rq_fe_dec_fault[i]
+      };
+      if (view != (rq_fe_dec_valid[i] ? seq_view(rd_seq_q + SEQ_W'(i)) : {VIEW_W{1'b0}}))
         port_ok = 1'b0;
     end
   end
@@ -177,31 +207,29 @@ module rq_fe_ibuf_order_chk #(
 
   // Proof aid: entries from the head hold the instructions not yet taken,
   // and the tail is the head plus the count round the ring.
-  reg entries_ok;
   reg [IDX_W:0] position;
   reg [IDX_W-1:0] entry;
-  reg [SEQ_W-1:0] entry_seq;
+  reg [ENTRY_W-1:0] held_entry;
+  reg entries_ok;
   always @* begin
-    entries_ok = rq_ibuf_head < N && rq_ibuf_tail < N;
     position = {1'b0, rq_ibuf_head} + held[IDX_W:0];
     if (position >= N) position = position - N;
-    if (position[IDX_W-1:0] != rq_ibuf_tail) entries_ok = 1'b0;
-    entry = {IDX_W{1'b0}};
-    entry_seq = {SEQ_W{1'b0}};
-    for (int i = 0; i < N; i++)
-      if (i < held) begin
-        position = {1'b0, rq_ibuf_head} + (IDX_W + 1)'(i);
-        if (position >= N) position = position - N;
-        entry = position[IDX_W-1:0];
-        entry_seq = rd_seq_q + SEQ_W'(i);
-        if (entry_word[entry*INSN_W+:INSN_W] != seq_word(entry_seq) ||
-            entry_pc[entry*VPC_W+:VPC_W] != seq_pc(entry_seq) ||
-            entry_id[entry*ID_W+:ID_W] != seq_id(entry_seq) || entry_end[entry] != seq_end(entry_seq) ||
-            entry_taken[entry] != seq_taken(entry_seq) ||
-            entry_target[entry*VPC_W+:VPC_W] != seq_target(entry_seq) ||
-            entry_fault[entry] != seq_fault(entry_seq))
-          entries_ok = 1'b0;
-      end
+    entries_ok = rq_ibuf_head < N && rq_ibuf_tail < N && position[IDX_W-1:0] == rq_ibuf_tail;
+    for (int i = 0; i < N; i++) begin
+      position = {1'b0, rq_ibuf_head} + (IDX_W + 1)'(i);
+      if (position >= N) position = position - N;
+      entry = position[IDX_W-1:0];
+      held_entry = {
+        entry_word[entry*INSN_W+:INSN_W],
+        entry_pc[entry*VPC_W+:VPC_W],
+        entry_id[entry*ID_W+:ID_W],
+        entry_end[entry],
+        entry_taken[entry],
+        entry_target[entry*VPC_W+:VPC_W],
+        entry_fault[entry]
+      };
+      if (i < held && held_entry != seq_entry(rd_seq_q + SEQ_W'(i))) entries_ok = 1'b0;
+    end
   end
 
   // The queue is read by the Verilog frontend here, which takes immediate

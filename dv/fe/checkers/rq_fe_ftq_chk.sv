@@ -354,7 +354,9 @@ module rq_fe_ftq_chk #(
   assign model_fix_drop = rq_bpu_fix_flush &&
       rq_bpu_fix_slot == model_fields[rq_bpu_fix_id][P1_W-VPC_W+:RQ_FE_SLOT_W];
   assign model_fix_next = model_fix_drop ? model_fix_ptr : model_fix_ptr + 1'b1;
-  assign model_rewind_ptr = model_train + id_distance(rq_ftq_fetch_rewind_id, model_train[ID_W-1:0]);
+  assign model_rewind_ptr = model_train + id_distance(
+      rq_ftq_fetch_rewind_id, model_train[ID_W-1:0]
+  );
   assign model_live = model_predict - model_train;
   assign model_committed = model_commit - model_train;
   assign model_fetched = model_fetch - model_train;
@@ -363,16 +365,17 @@ module rq_fe_ftq_chk #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       model_predict <= '0;
-      model_fetch <= '0;
-      model_commit <= '0;
-      model_train <= '0;
+      model_fetch   <= '0;
+      model_commit  <= '0;
+      model_train   <= '0;
     end else begin
       if (rq_bpu_fix_valid) begin
         model_predict <= model_fix_next;
-        model_fetch <= model_fix_next;
+        model_fetch   <= model_fix_next;
       end else begin
         model_predict <= model_predict + PTR_W'(model_write);
-        model_fetch <= rq_ftq_fetch_rewind ? model_rewind_ptr : model_fetch + PTR_W'(rq_ftq_fetch_adv);
+        if (rq_ftq_fetch_rewind) model_fetch <= model_rewind_ptr;
+        else model_fetch <= model_fetch + PTR_W'(rq_ftq_fetch_adv);
       end
       if (rq_bpu_fix_valid && rq_bpu_fix_flush) model_commit <= model_fix_next;
       else model_commit <= model_commit + PTR_W'(rq_ftq_commit);
@@ -390,29 +393,57 @@ module rq_fe_ftq_chk #(
       rq_ftq_fetch_rewind && !rq_bpu_fix_valid |-> committed <= rewind_from_train &&
       rewind_from_train < fetched &&
       PTR_W'(rq_ftq_commit) <= rewind_from_train - committed)
-  else $error("fetch rewound to block %0d, which is committed or not yet fetched",
-              $sampled(rq_ftq_fetch_rewind_id));
+  else
+    $error(
+        "fetch rewound to block %0d, which is committed or not yet fetched",
+        $sampled(
+            rq_ftq_fetch_rewind_id
+        )
+    );
 
   a_commit_fetched :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      PTR_W'(rq_ftq_commit) <= fetched - committed)
+  assert property (@(posedge clk) disable iff (!rst_n) PTR_W'(rq_ftq_commit) <= fetched - committed)
   else $error("commit of %0d blocks passes the fetch pointer", $sampled(rq_ftq_commit));
 
   a_fix_commit_older :
   assert property (@(posedge clk) disable iff (!rst_n)
       rq_bpu_fix_valid |-> fix_from_commit < uncommitted &&
       PTR_W'(rq_ftq_commit) <= fix_from_commit + PTR_W'(!rq_bpu_fix_flush && !rq_bpu_fix_early))
-  else $error("commit of %0d blocks in the apply cycle of a fix of block %0d",
-              $sampled(rq_ftq_commit), $sampled(rq_bpu_fix_id));
+  else
+    $error(
+        "commit of %0d blocks in the apply cycle of a fix of block %0d",
+        $sampled(
+            rq_ftq_commit
+        ),
+        $sampled(
+            rq_bpu_fix_id
+        )
+    );
 
   // proved properties
   a_pointer_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       live <= PTR_W'(FTQ_ENTRIES) && committed <= fetched && fetched <= prefetched &&
       prefetched <= live && rq_ftq_count == live)
-  else $error("FTQ pointers out of order: train %0d, commit %0d, fetch %0d, prefetch %0d, predict %0d",
-              $sampled(rq_ftq_train), $sampled(rq_ftq_commit_ptr), $sampled(rq_ftq_fetch),
-              $sampled(rq_ftq_prefetch), $sampled(rq_ftq_predict));
+  else
+    $error(
+        "FTQ pointers out of order: train %0d, commit %0d, fetch %0d, prefetch %0d, predict %0d",
+        $sampled(
+            rq_ftq_train
+        ),
+        $sampled(
+            rq_ftq_commit_ptr
+        ),
+        $sampled(
+            rq_ftq_fetch
+        ),
+        $sampled(
+            rq_ftq_prefetch
+        ),
+        $sampled(
+            rq_ftq_predict
+        )
+    );
 
   a_model_match :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -422,18 +453,47 @@ module rq_fe_ftq_chk #(
       rq_ftq_fetch_valid == (model_fetch != model_predict) &&
       rq_ftq_fetch_id == model_fetch[ID_W-1:0] && model_live <= PTR_W'(FTQ_ENTRIES) &&
       model_committed <= model_fetched && model_fetched <= model_live)
-  else $error("FTQ pointers differ from the id rule: predict %0d (%0d), fetch %0d (%0d), commit %0d (%0d), train %0d (%0d)",
-              $sampled(rq_ftq_predict), $sampled(model_predict), $sampled(rq_ftq_fetch),
-              $sampled(model_fetch), $sampled(rq_ftq_commit_ptr), $sampled(model_commit),
-              $sampled(rq_ftq_train), $sampled(model_train));
+  else
+    $error(
+        "FTQ predict %0d/%0d, fetch %0d/%0d, commit %0d/%0d, train %0d/%0d (unit/model)",
+        $sampled(
+            rq_ftq_predict
+        ),
+        $sampled(
+            model_predict
+        ),
+        $sampled(
+            rq_ftq_fetch
+        ),
+        $sampled(
+            model_fetch
+        ),
+        $sampled(
+            rq_ftq_commit_ptr
+        ),
+        $sampled(
+            model_commit
+        ),
+        $sampled(
+            rq_ftq_train
+        ),
+        $sampled(
+            model_train
+        )
+    );
 
   a_train_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       rq_ftq_tr_valid == (model_commit != model_train) &&
       (!rq_ftq_tr_valid || (rq_ftq_tr_id == model_train[ID_W-1:0] &&
       rq_ftq_tr_fields[TR_W-1-:P1_W] == model_oldest)))
-  else $error("training of block %0d does not read the oldest committed block as written",
-              $sampled(rq_ftq_tr_id));
+  else
+    $error(
+        "training of block %0d does not read the oldest committed block as written",
+        $sampled(
+            rq_ftq_tr_id
+        )
+    );
 
   // how often the order checks met each event
   int written_count = 0;
@@ -448,15 +508,23 @@ module rq_fe_ftq_chk #(
       written_count <= written_count + int'(model_write);
       trained_count <= trained_count + int'(rq_ftq_tr_pop);
       fix_count <= fix_count + int'(rq_bpu_fix_valid);
-      if (rq_bpu_fix_valid) dropped_count <= dropped_count + int'(PTR_W'(model_predict - model_fix_next));
+      if (rq_bpu_fix_valid)
+        dropped_count <= dropped_count + int'(PTR_W'(model_predict - model_fix_next));
       rewind_count <= rewind_count + int'(rq_ftq_fetch_rewind && !rq_bpu_fix_valid);
-      full_count <= full_count + int'(model_live == PTR_W'(FTQ_ENTRIES));
+      full_count   <= full_count + int'(model_live == PTR_W'(FTQ_ENTRIES));
     end
   end
 
   final
-    $display("ORDER ftq written %0d trained %0d fixes %0d dropped %0d rewinds %0d full_cycles %0d",
-             written_count, trained_count, fix_count, dropped_count, rewind_count, full_count);
+    $display(
+        "ORDER ftq written %0d trained %0d fixes %0d dropped %0d rewinds %0d full_cycles %0d",
+        written_count,
+        trained_count,
+        fix_count,
+        dropped_count,
+        rewind_count,
+        full_count
+    );
 
 endmodule
 

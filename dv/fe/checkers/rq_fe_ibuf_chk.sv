@@ -207,12 +207,12 @@ module rq_fe_ibuf_chk #(
   assign shadow_taken = rq_fe_dec_ready && !rq_ibuf_clear ? shadow_shown : 0;
 
   always_comb begin
-    expect_valid = '0;
+    expect_valid  = '0;
     expect_fields = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (!rq_ibuf_clear && slot < shadow_held) begin
         expect_valid[slot] = 1'b1;
-        expect_fields[slot*DEC_W+:DEC_W] = dec_view(shadow[ring(shadow_head + slot)]);
+        expect_fields[slot*DEC_W+:DEC_W] = dec_view(shadow[ring(shadow_head+slot)]);
       end
     end
   end
@@ -227,7 +227,7 @@ module rq_fe_ibuf_chk #(
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (slot < rq_ifu_ib_count) begin
-          shadow[ring(shadow_head + shadow_held + slot)] <= written[slot*ENTRY_W+:ENTRY_W];
+          shadow[ring(shadow_head+shadow_held+slot)] <= written[slot*ENTRY_W+:ENTRY_W];
         end
       end
       shadow_head <= ring(shadow_head + shadow_taken);
@@ -241,14 +241,30 @@ module rq_fe_ibuf_chk #(
 
   a_decode_shown :
   assert property (@(posedge clk) disable iff (!rst_n) rq_fe_dec_valid == expect_valid)
-  else $error("decode valid %b with %0d instructions held", $sampled(rq_fe_dec_valid),
-              $sampled(shadow_held));
+  else
+    $error(
+        "decode valid %b with %0d instructions held",
+        $sampled(
+            rq_fe_dec_valid
+        ),
+        $sampled(
+            shadow_held
+        )
+    );
 
   a_held_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       shadow_held <= IBUF_ENTRIES && int'(rq_ibuf_count) == shadow_held)
-  else $error("instruction queue count %0d with %0d instructions written and not taken",
-              $sampled(rq_ibuf_count), $sampled(shadow_held));
+  else
+    $error(
+        "instruction queue count %0d with %0d instructions written and not taken",
+        $sampled(
+            rq_ibuf_count
+        ),
+        $sampled(
+            shadow_held
+        )
+    );
 
   // how often the order checks met each event
   int written_count = 0;
@@ -268,8 +284,14 @@ module rq_fe_ibuf_chk #(
   end
 
   final
-    $display("ORDER ibuf written %0d taken %0d cleared %0d stalled_cycles %0d full_cycles %0d",
-             written_count, taken_count, cleared_count, stalled_count, full_count);
+    $display(
+        "ORDER ibuf written %0d taken %0d cleared %0d stalled_cycles %0d full_cycles %0d",
+        written_count,
+        taken_count,
+        cleared_count,
+        stalled_count,
+        full_count
+    );
 
 endmodule
 
