@@ -204,7 +204,6 @@ module rq_fe_ibuf_order_chk #(
   // every instruction held is shown once it is among the oldest four
   wire [3:0] expect_valid = rq_ibuf_clear ? 4'b0000 : (4'b0001 << shown) - 1'b1;
 
-
   // Proof aid: entries from the head hold the instructions not yet taken,
   // and the tail is the head plus the count round the ring.
   reg [IDX_W:0] position;
