@@ -69,6 +69,7 @@ module rq_fe_tb_cache (
     req_pending = 0;
     answered_kind = -1;
     refills.delete();
+    hinted = 0;
   endfunction
 
   function automatic void set_rates(int miss, int nack, int error, int delay_min, int delay_max);
