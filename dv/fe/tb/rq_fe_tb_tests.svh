@@ -56,6 +56,7 @@ task automatic run_test(string name);
     default: begin
       bit found;
       run_directed(name, found);
+      if (!found) run_cover(name, found);
       if (!found) fail({"unknown test ", name});
       wait_cycles(1);
     end

@@ -530,6 +530,7 @@ module tb_fe;
   `include "rq_fe_tb_progs.svh"
   `include "rq_fe_tb_tests.svh"
   `include "rq_fe_tb_directed.svh"
+  `include "rq_fe_tb_cover.svh"
 
   task automatic finish_test();
     int total = errors + u_backend.errors;
