@@ -485,7 +485,7 @@ equiv-%:
 # points; the runs are listed in dv/cov/runs.list
 .PHONY: coverage
 coverage:
-	@JOBS=$(JOBS) RUN_TIMEOUT=$(RUN_TIMEOUT) PROG_DIR=$(PROG_DIR) dv/cov/run.sh $(filter lsu,$(BLOCK))
+	@JOBS=$(JOBS) RUN_TIMEOUT=$(RUN_TIMEOUT) PROG_DIR=$(PROG_DIR) dv/cov/run.sh $(filter lsu fe,$(BLOCK))
 
 # deliberate RTL faults, applied to copies of rtl/ only
 mutants:

@@ -5,6 +5,8 @@ block=${1:-iq}
 jobs=${JOBS:-$(nproc)}
 timeout_s=${RUN_TIMEOUT:-900}
 prog_dir=${PROG_DIR:-build/progs}
+rand_reset=2
+known_lists=
 
 # Every build splits its C++ into many small files and functions, because
 # gcc's time grows much faster than the size of one function. The hot code is
@@ -40,6 +42,21 @@ case $block in
     builds=(
       "lsu tb_lsu -f rtl/lsu/rq_lsu.f -f dv/lsu/checkers.f -f dv/lsu/tb.f"
       "lsu4 tb_lsu -GFENCES=4 -f rtl/lsu/rq_lsu.f -f dv/lsu/checkers.f -f dv/lsu/tb.f"
+    )
+    ;;
+  fe)
+    out=build/cov-fe
+    vflags="$vflags dv/cov/fe_coverage.vlt"
+    exclusions=dv/cov/fe_exclusions
+    run_list=dv/fe/regress.list
+    # The front end's bus-functional models drive their outputs from bit
+    # variables with no initializer, which Verilator's random start would
+    # make nonzero before the first reset. We start every variable at zero,
+    # as a two-state bit starts in the simulator.
+    rand_reset=0
+    known_lists="dv/fe/known.list dv/cov/fe_known.list"
+    builds=(
+      "fe tb_fe -f dv/ram/models.f -f rtl/fe/rq_fe.f -f dv/fe/checkers.f -f dv/fe/tb.f"
     )
     ;;
   *)
@@ -113,7 +130,7 @@ run_one() {
     fi
     args=(+PROG=$prog +TRACE=$prog_dir/$prog.trace)
   fi
-  timeout $timeout_s $out/$build/sim +TEST=$test "${args[@]}" +verilator+seed+$seed +verilator+rand+reset+2 \
+  timeout $timeout_s $out/$build/sim +TEST=$test "${args[@]}" +verilator+seed+$seed +verilator+rand+reset+$rand_reset \
     +verilator+coverage+file+$dir/coverage.dat > $dir/log 2>&1
   rc=$?
   if [ $rc -eq 124 ]; then verdict=TIMEOUT
@@ -123,21 +140,31 @@ run_one() {
   echo "$verdict $name exit=$rc" | tee $dir/result
 }
 export -f run_one
-export out timeout_s prog_dir
+export out timeout_s prog_dir rand_reset
 
 start=$SECONDS
 xargs -P $jobs -L 1 bash -c 'run_one "$@"' _ < $out/runs/list
 echo "runs took $(( SECONDS - start )) s"
 
+# reason of a run listed as known to fail, if it is
+known_reason() {
+  local list
+  for list in $known_lists; do
+    awk -v run="$1" '$1 == run { sub(/^[^#]*#[[:space:]]*/, ""); print; found = 1; exit } END { exit !found }' $list && return 0
+  done
+  return 1
+}
+
 # coverage of the passed runs only
 passed=0
 failed=0
+known=0
 while read -r build test seed prog; do
   name=$build.$test.$seed${prog:+.$prog}
   if grep -qs '^PASS ' $out/runs/$name/result; then
     passed=$((passed + 1))
   else
-    failed=$((failed + 1))
+    if known_reason $name > /dev/null; then known=$((known + 1)); else failed=$((failed + 1)); fi
     rm -f $out/runs/$name/coverage.dat
   fi
 done < $out/runs/list
@@ -151,8 +178,12 @@ python3 dv/cov/summary.py $out/runs $exclusions --block $block --misses $out/mis
 cat $out/summary.txt
 while read -r build test seed prog; do
   name=$build.$test.$seed${prog:+.$prog}
-  grep -qs '^PASS ' $out/runs/$name/result || echo "failed: $(cat $out/runs/$name/result 2>/dev/null || echo "$name no result")"
+  grep -qs '^PASS ' $out/runs/$name/result && continue
+  result=$(cat $out/runs/$name/result 2>/dev/null || echo "$name no result")
+  if reason=$(known_reason $name); then echo "known: $result ($reason)"
+  else echo "failed: $result"; fi
 done < $out/runs/list
 [ $failed -eq 0 ] || status=1
-echo "$passed passed, $failed failed"
+echo "$passed passed, $failed failed, $known known to fail"
+echo "coverage step took $SECONDS s"
 exit $status

@@ -20,10 +20,12 @@ REQUIRED = [
 
 # Per block: the measured RTL files, where the cover points sit and which must
 # be hit. The load-store unit's points are listed with their counts, and one
-# never hit is a miss that does not fail the check.
+# never hit is a miss that does not fail the check. Every point of the front
+# end must be hit.
 BLOCKS = {
     "iq": {"rtl": r"rtl/[^/]+\.v", "points": "dv/cov/", "required": REQUIRED},
     "lsu": {"rtl": r"rtl/lsu/[^/]+\.v", "points": "dv/lsu/cov/", "required": None},
+    "fe": {"rtl": r"rtl/(fe|ram)/[^/]+\.v", "points": "dv/fe/cov/", "required": None, "all_hit": True},
 }
 
 
@@ -135,7 +137,7 @@ def percent(hit, total):
     return f"{100.0 * hit / total:.1f}" if total else "-"
 
 
-def unit_points(hits, ok, line_hit, line_all, branch_hit, branch_all):
+def unit_points(hits, ok, line_hit, line_all, branch_hit, branch_all, all_hit=False):
     print("\ncover points, hits over all runs")
     totals = {label: sum(hits[label].values()) for label in sorted(hits)}
     for label, count in totals.items():
@@ -143,6 +145,8 @@ def unit_points(hits, ok, line_hit, line_all, branch_hit, branch_all):
     missed = [label for label, count in totals.items() if not count]
     for label in missed:
         print(f"miss: {label} never hit")
+    if all_hit and missed:
+        ok = False
     if not totals:
         print("no cover point of the unit in the build, so the cover-point check cannot run")
         ok = False
@@ -199,7 +203,7 @@ def main():
             ok = False
 
     if block["required"] is None:
-        return unit_points(hits, ok, line_hit, line_all, branch_hit, branch_all)
+        return unit_points(hits, ok, line_hit, line_all, branch_hit, branch_all, block.get("all_hit", False))
 
     print("\ncover points, hits per run group")
     required_hit = 0
