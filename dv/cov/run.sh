@@ -146,11 +146,27 @@ start=$SECONDS
 xargs -P $jobs -L 1 bash -c 'run_one "$@"' _ < $out/runs/list
 echo "runs took $(( SECONDS - start )) s"
 
-# reason of a run listed as known to fail, if it is
+# Runs known to fail, one run name a line followed by # and the reason. A
+# listed run that fails is reported with its reason and not counted, and a
+# listed run that passes counts as passed.
+list_status=0
+for list in $known_lists; do
+  if [ ! -f $list ]; then
+    echo "missing known-issue list $list"
+    list_status=1
+  elif unparsed=$(awk '!/^[[:space:]]*(#|$)/ && !/^[^[:space:]#]+[[:space:]]+#[[:space:]]*[^[:space:]]/' $list) &&
+       [ -n "$unparsed" ]; then
+    echo "unparsed line in $list: $unparsed"
+    list_status=1
+  fi
+done
+
 known_reason() {
   local list
   for list in $known_lists; do
-    awk -v run="$1" '$1 == run { sub(/^[^#]*#[[:space:]]*/, ""); print; found = 1; exit } END { exit !found }' $list && return 0
+    [ -f $list ] || continue
+    awk -v run="$1" '$1 == run && $2 ~ /^#/ { sub(/^[^#]*#[[:space:]]*/, ""); print; found = 1; exit }
+      END { exit !found }' $list && return 0
   done
   return 1
 }
@@ -164,7 +180,8 @@ while read -r build test seed prog; do
   if grep -qs '^PASS ' $out/runs/$name/result; then
     passed=$((passed + 1))
   else
-    if known_reason $name > /dev/null; then known=$((known + 1)); else failed=$((failed + 1)); fi
+    if grep -qs '^FAIL ' $out/runs/$name/result && known_reason $name > /dev/null; then known=$((known + 1))
+    else failed=$((failed + 1)); fi
     rm -f $out/runs/$name/coverage.dat
   fi
 done < $out/runs/list
@@ -178,12 +195,16 @@ python3 dv/cov/summary.py $out/runs $exclusions --block $block --misses $out/mis
 cat $out/summary.txt
 while read -r build test seed prog; do
   name=$build.$test.$seed${prog:+.$prog}
-  grep -qs '^PASS ' $out/runs/$name/result && continue
+  if grep -qs '^PASS ' $out/runs/$name/result; then
+    known_reason $name > /dev/null && echo "known issue now passes: $name"
+    continue
+  fi
   result=$(cat $out/runs/$name/result 2>/dev/null || echo "$name no result")
-  if reason=$(known_reason $name); then echo "known: $result ($reason)"
+  if grep -qs '^FAIL ' $out/runs/$name/result && reason=$(known_reason $name); then echo "known: $result ($reason)"
   else echo "failed: $result"; fi
 done < $out/runs/list
-[ $failed -eq 0 ] || status=1
-echo "$passed passed, $failed failed, $known known to fail"
+[ $failed -eq 0 ] && [ $list_status -eq 0 ] || status=1
+[ $known -eq 0 ] || echo "$known known to fail, not counted"
+echo "$passed passed, $failed failed"
 echo "coverage step took $SECONDS s"
 exit $status
