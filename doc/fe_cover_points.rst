@@ -94,7 +94,7 @@ seed.
      - 59 passed, 1 known to fail (``fe.fr5_redirect_train.1``, see ``dv/cov/fe_known.list``)
    * - whole step on 8 cores
      - about 5 minutes
-     - 88 s
+     - 85 s
 
 Cover points
 ------------

@@ -19,9 +19,9 @@ function automatic void cover_end();
   end
 endfunction
 
-// Functions in BTB sets of their own, each entered by a call and left by a return and
-// call (jalr x5, 0(x1)) back to its caller, which returns into the function
-// through x5. The function then jumps back to the main loop.
+// Functions in BTB sets of their own, each entered by a call and left by a
+// return and call (jalr x5, 0(x1)) back to its caller, which returns into
+// the function through x5. The function then jumps back to the main loop.
 function automatic void gen_retcall(int functions, int count);
   int top;
   int fn[$];
