@@ -44,8 +44,9 @@ There is one point for each row of the table of events that meet in the
 interface specification (section When events meet) and one for each other
 case the test plan names. Every point must be hit in the coverage run, and
 ``make coverage BLOCK=fe`` fails when one is not. The tests named
-``cover_*`` were written for points that no other test hit, and each of them
-fails when its own points are not hit during the run.
+``cover_*`` were written for points that the other tests hit only by chance
+of their random traffic or not at all, and each of them fails when its own
+points are not hit during the run.
 
 Two rows are seen through their nearest port. A training read that waits
 for P0 is counted only for blocks whose TAGE update is due
@@ -91,10 +92,10 @@ seed.
      - 60 of 60
    * - runs
      -
-     - 59 passed, 1 known to fail (``fe.fr5_redirect_train.1``, see ``dv/cov/fe_known.list``)
+     - 60 passed, 1 known to fail (``fe.fr5_redirect_train.1``, see ``dv/cov/fe_known.list``)
    * - whole step on 8 cores
      - about 5 minutes
-     - 85 s
+     - 75 s
 
 Cover points
 ------------
@@ -130,14 +131,14 @@ cover_pred_jump                as above, type jump                              
 cover_pred_call                as above, type call                                                                  calls
 cover_pred_ret                 as above, type return                                                                calls
 cover_pred_ijump               as above, type indirect jump                                                         random
-cover_pred_icall               as above, type indirect call                                                         random
+cover_pred_icall               as above, type indirect call                                                         cover_icall
 cover_pred_retcall             as above, type return and call                                                       cover_retcall
 cover_train_cond               a block is trained whose final end slot was predecoded as cond                       pattern
 cover_train_jump               as above, jump                                                                       random
 cover_train_call               as above, call                                                                       calls
 cover_train_ret                as above, return                                                                     calls
 cover_train_ijump              as above, indirect jump                                                              random
-cover_train_icall              as above, indirect call                                                              random
+cover_train_icall              as above, indirect call                                                              cover_icall
 cover_train_retcall            as above, return and call                                                            cover_retcall
 cover_btb_insert               BTB training write of kind insert that writes a way                                  early_cause0
 cover_btb_correct              as above, kind correct                                                               random

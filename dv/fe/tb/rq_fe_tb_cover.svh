@@ -65,6 +65,42 @@ task automatic test_cover_retcall();
   cover_end();
 endtask
 
+// Indirect calls (jalr x1, 0(x6)) from the main loop, one function each,
+// with the function's return at a random slot.
+function automatic void gen_icall(int functions, int count);
+  int top;
+  int fn[$];
+  longint unsigned base = CODE_BASE + 64'h8_0000;
+  prog = new();
+  for (int f = 0; f < functions; f++) fn.push_back(prog.new_label());
+
+  top = prog.here();
+  for (int f = 0; f < functions; f++) begin
+    prog.fillers($urandom_range(2));
+    prog.jalr(5'd1, 5'd6, TARGET_CYCLE, '{fn[f]});
+  end
+  prog.fillers(1);
+  prog.always_taken(top);
+
+  for (int f = 0; f < functions; f++) begin
+    prog.pc = base + 64'h440 * f;
+    prog.place(fn[f]);
+    prog.fillers($urandom_range(3));
+    prog.ret();
+  end
+  prog.resolve();
+  prog.walk(CODE_BASE, count);
+endfunction
+
+task automatic test_cover_icall();
+  gen_icall(8, 6000);
+  dir_backend(100, 2, 3, 1, 4);
+  cover_begin('{"cover_pred_icall", "cover_train_icall"});
+  dir_start(100000, 0, 0);
+  dir_finish();
+  cover_end();
+endtask
+
 // Useful bits of one TAGE row in every table, then allocations that fail.
 // A chain of always-taken branches, one a block, fills the history with
 // ones, so the blocks that follow it are indexed with one history. An
@@ -127,6 +163,7 @@ task automatic run_cover(string name, output bit found);
   found = 1;
   case (name)
     "cover_retcall": test_cover_retcall();
+    "cover_icall": test_cover_icall();
     "cover_useful_clear": test_cover_useful_clear();
     default: found = 0;
   endcase
