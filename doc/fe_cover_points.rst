@@ -36,14 +36,15 @@ by the rules of the interface specification:
 - A fetch waiting for a refill, from a taken miss (``rq_fe_ev_ic_miss``) to
   the next request or fix.
 
-While the module was written, we compared the rebuilt override with
-``rq_fe_ev_override`` in the runs of ``calls``, ``redirect``, ``random`` and
-``meet_fix_override``, and the rebuilt commit and prefetch pointers and
-use-alternate counter with the RTL's own registers in the runs of
-``calls``, ``redirect``, ``random``, ``fr4_ftq_full``, ``ptr_wrap``,
-``meet_commit_flush``, ``flush_first`` and ``answers`` (seed 1 under
-Verilator). They agreed in every cycle. The return-stack top and the refill
-wait were not compared in this way.
+While the module was written, we compared the rebuilt values with the
+design in runs of seed 1 under Verilator. The rebuilt commit and prefetch
+pointers and the use-alternate counter agreed with the RTL's own registers
+in every cycle of ``calls``, ``redirect``, ``random``, ``fr4_ftq_full``,
+``ptr_wrap``, ``meet_commit_flush``, ``flush_first`` and ``answers``. The
+rebuilt overrides outside apply cycles added up to the count of
+``rq_fe_ev_override`` in ``calls``, ``redirect``, ``random`` and
+``meet_fix_override``. The return-stack top and the refill wait were not
+compared in this way.
 
 There is one point for each row of the table of events that meet in the
 interface specification (section When events meet) and one for each other
