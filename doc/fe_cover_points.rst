@@ -41,10 +41,12 @@ design in runs of seed 1 under Verilator. The rebuilt commit and prefetch
 pointers and the use-alternate counter agreed with the RTL's own registers
 in every cycle of ``calls``, ``redirect``, ``random``, ``fr4_ftq_full``,
 ``ptr_wrap``, ``meet_commit_flush``, ``flush_first`` and ``answers``. The
-rebuilt overrides outside apply cycles added up to the count of
-``rq_fe_ev_override`` in ``calls``, ``redirect``, ``random`` and
-``meet_fix_override``. The return-stack top and the refill wait were not
-compared in this way.
+rebuilt override outside apply cycles matched ``rq_fe_ev_override`` of the
+next cycle in every cycle of ``calls``, ``redirect``, ``random``,
+``meet_fix_override``, ``meet_ras_train``, ``ras_overflow`` and
+``cover_retcall``. In the same runs the rebuilt top never named a push that
+the RTL's top did not name (it names one in 96% to 100% of the cycles in
+which the RTL's does). The refill wait was not compared in this way.
 
 There is one point for each row of the table of events that meet in the
 interface specification (section When events meet) and one for each other
