@@ -57,6 +57,7 @@ task automatic run_test(string name);
       bit found;
       run_directed(name, found);
       if (!found) run_pred(name, found);
+      if (!found) run_cover(name, found);
       if (!found) fail({"unknown test ", name});
       wait_cycles(1);
     end
