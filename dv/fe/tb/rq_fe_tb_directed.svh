@@ -958,7 +958,7 @@ endtask
 task automatic test_redirect_train(int mode);
   gen_thrash(12, 1, 8000, 0);
   dir_backend(100, 2, 3, 1, 8);
-  if (mode == 2) u_backend.flush_permille = 10;
+  if (mode == 2) u_backend.flush_permille = 25;
   dir_start(100000, 0, 0);
   dir_finish();
   dir_need("redirects_measured", dir_lat_checked, 100);
