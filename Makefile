@@ -34,7 +34,7 @@ TB_LISTS_lsu4 = $(TB_LISTS_lsu) $(call sim_param,FENCES=4)
 TB_TOP_lsu4 := $(TB_TOP_lsu)
 RTL_LIST_fe := rtl/fe/rq_fe.f
 RTL_TOP_fe := rq_fe
-TB_LISTS_fe := -f $(RAM_MODEL_LIST) -f dv/fe/checkers.f -f dv/fe/tb.f
+TB_LISTS_fe := -f $(RAM_MODEL_LIST) -f dv/fe/tb.f -f dv/fe/checkers.f
 TB_TOP_fe := tb_fe
 REGRESS_LIST_fe := dv/fe/regress.list
 

@@ -56,7 +56,7 @@ case $block in
     rand_reset=0
     known_lists="dv/fe/known.list dv/cov/fe_known.list"
     builds=(
-      "fe tb_fe -f dv/ram/models.f -f rtl/fe/rq_fe.f -f dv/fe/checkers.f -f dv/fe/tb.f"
+      "fe tb_fe -f dv/ram/models.f -f rtl/fe/rq_fe.f -f dv/fe/tb.f -f dv/fe/checkers.f"
     )
     ;;
   *)

@@ -515,7 +515,10 @@ module rq_fe_pred_chk #(
     // Only cause 3 redirects a return early, to the address of the block's
     // checkpoint.
     if (rq_bpu_fix_early === 1'b1 && rq_bpu_fix_flush !== 1'b1 && is_return(fixed_type)) begin
-      vpc_t expected = ras.address(ras.checkpoint[int'(rq_bpu_fix_id)]);
+      ras_ref_t saved;
+      vpc_t expected;
+      saved = ras.checkpoint[rq_bpu_fix_id];
+      expected = ras.address(saved);
       early_returns_checked++;
       if (rq_bpu_fix_target !== expected)
         mismatch(block, $sformatf("early redirect of the return in slot %0d", slot), pc_text(expected),
