@@ -242,7 +242,9 @@ passes on seeds 1 to 3.
        checkpoint of the top, and a trained push turns every reference to
        it into its committed position in the same cycle.
      - ``calls`` (2,002 wrong paths that pop two or more and push, none of
-       9,026 returns wrong), ``ras_overflow``, ``meet_ras_train``
+       9,026 returns wrong), ``ras_overflow``, ``meet_ras_train``,
+       ``pred_ras_swaps``, the prediction checker's whole-stack model in
+       every test, and the ``fe_ras`` proof against an ideal stack
    * - FR-2
      - Block A misses while block B's request is already out. B's hit comes
        back and is written, so B reaches decode before A.
@@ -270,7 +272,8 @@ passes on seeds 1 to 3.
        the history P0 uses is chosen by whether P1 holds a block.
      - ``fr4_ftq_full``, the ``fe_tage`` unit testbench (a lookup after a
        training write, bit for bit), the checker's assertion that P1 never
-       writes a full FTQ
+       writes a full FTQ, and the prediction checker, which compares every
+       P1 prediction of every test with the reference predictor
    * - FR-5
      - A redirect arrives while training of a mispredicted block takes the
        arrays for two cycles, so the new path reaches decode in C+6.
@@ -279,4 +282,6 @@ passes on seeds 1 to 3.
        block after a redirect, and a training write already due goes first,
        for C+5.
      - ``redirect`` (every redirect, C+4 or C+5 with a write),
-       ``fr5_redirect_train``, ``meet_write_p0``, ``meet_read_p0``
+       ``fr5_redirect_train``, ``meet_write_p0``, ``meet_read_p0``, and
+       the ``fe_progress`` proof that a committed block is trained within
+       three cycles plus one per fix
