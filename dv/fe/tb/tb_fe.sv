@@ -236,6 +236,7 @@ module tb_fe;
       since_reset = -1;
       u_backend.clear();
       u_cache.clear();
+      wait_kind = 0;
       @(negedge clk);
       check_in_reset();
     end else begin
