@@ -875,7 +875,7 @@ endtask
 
 // flush and redirect in one cycle: the flush applies
 task automatic test_meet_flush_redirect();
-  gen_branchy(6000);
+  gen_branchy(12000);
   dir_backend(100, 2, 4, 2, 12);
   u_backend.flush_permille = 80;
   u_backend.meet_pct = 100;
