@@ -9,3 +9,4 @@ dv/fe/checkers/rq_fe_bpu_chk.sv
 dv/fe/checkers/rq_fe_hist_chk.sv
 dv/fe/checkers/rq_fe_pred_chk.sv
 dv/fe/checkers/rq_fe_progress_chk.sv
+dv/fe/cov/rq_fe_cover_points.sv

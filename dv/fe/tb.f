@@ -4,4 +4,3 @@ dv/fe/tb/rq_fe_tb_pkg.sv
 dv/fe/tb/rq_fe_tb_cache.sv
 dv/fe/tb/rq_fe_tb_backend.sv
 dv/fe/tb/tb_fe.sv
-dv/fe/cov/rq_fe_cover_points.sv

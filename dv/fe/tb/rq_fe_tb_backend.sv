@@ -233,7 +233,9 @@ module rq_fe_tb_backend (
     if (kind == BR_COND) begin
       cond_branches++;
       if (pred_dir != taken) cond_wrong++;
+`ifndef RQ_GATE_LEVEL
       if (tb_fe.u_dut.u_pred_chk.predicted_taken(e.id, e.pc[3:2]) != taken) cond_wrong_delayed++;
+`endif
       if (watch_warm.exists(path_pc[e.idx])) begin
         longint unsigned at = path_pc[e.idx];
         int count = watch_exec[at];

@@ -5,6 +5,17 @@ int cover_start[$];
 
 // Each test names the points it was written for and fails when one of them
 // was not hit during the run.
+// The cover points are bound into the RTL units, so a netlist has none, and
+// these tests fail there rather than pass unchecked.
+`ifdef RQ_GATE_LEVEL
+function automatic void cover_begin(string names[$]);
+  cover_names = names;
+endfunction
+
+function automatic void cover_end();
+  dir_fail("cover points are not available on a netlist");
+endfunction
+`else
 function automatic void cover_begin(string names[$]);
   cover_names = names;
   cover_start.delete();
@@ -18,6 +29,7 @@ function automatic void cover_end();
     if (hits == 0) dir_fail($sformatf("%s not hit", cover_names[i]));
   end
 endfunction
+`endif
 
 // Functions in BTB sets of their own, each entered by a call and left by a
 // return and call (jalr x5, 0(x1)) back to its caller, which returns into

@@ -38,11 +38,38 @@ task automatic test_pred_btb_write_step();
   run_path();
   report_common();
   check_event_counts();
+  check_pred_write_steps();
+endtask
+
+// The prediction checker is bound into the RTL units, so a netlist has none,
+// and these tests fail there rather than pass unchecked.
+`ifdef RQ_GATE_LEVEL
+function automatic void check_pred_write_steps();
+  fail("the prediction checker is not available on a netlist");
+endfunction
+
+function automatic void check_pred_ras_swaps();
+  fail("the prediction checker is not available on a netlist");
+endfunction
+`else
+function automatic void check_pred_write_steps();
   $display("MEASURE pred_btb_write_steps %0d", u_dut.u_pred_chk.moved_counter_steps);
   if (u_dut.u_pred_chk.moved_counter_steps < 10)
     fail($sformatf("pred_btb_write_step: only %0d moved counters in a write cycle made for the BTB",
                    u_dut.u_pred_chk.moved_counter_steps));
-endtask
+endfunction
+
+function automatic void check_pred_ras_swaps();
+  if (u_dut.u_pred_chk.ras_actions[rq_fe_pred_pkg::RQ_FE_RAS_POPPUSH] < 1000)
+    fail($sformatf("pred_ras_swaps: only %0d blocks predicted with a return and call",
+                   u_dut.u_pred_chk.ras_actions[rq_fe_pred_pkg::RQ_FE_RAS_POPPUSH]));
+  if (u_dut.u_pred_chk.ras_fix_actions[rq_fe_pred_pkg::RQ_FE_RAS_POPPUSH] < 50)
+    fail($sformatf("pred_ras_swaps: only %0d fixes of a return and call",
+                   u_dut.u_pred_chk.ras_fix_actions[rq_fe_pred_pkg::RQ_FE_RAS_POPPUSH]));
+  if (u_dut.u_pred_chk.returns_checked < 1000)
+    fail($sformatf("pred_ras_swaps: only %0d return predictions checked", u_dut.u_pred_chk.returns_checked));
+endfunction
+`endif
 
 // Coroutine swaps: a function entered by a call hands control back with a
 // return and call (jalr x5, 0(x1)), and the caller resumes it with another
@@ -120,14 +147,7 @@ task automatic test_pred_ras_swaps();
   run_path();
   report_common();
   check_event_counts();
-  if (u_dut.u_pred_chk.ras_actions[rq_fe_pred_pkg::RQ_FE_RAS_POPPUSH] < 1000)
-    fail($sformatf("pred_ras_swaps: only %0d blocks predicted with a return and call",
-                   u_dut.u_pred_chk.ras_actions[rq_fe_pred_pkg::RQ_FE_RAS_POPPUSH]));
-  if (u_dut.u_pred_chk.ras_fix_actions[rq_fe_pred_pkg::RQ_FE_RAS_POPPUSH] < 50)
-    fail($sformatf("pred_ras_swaps: only %0d fixes of a return and call",
-                   u_dut.u_pred_chk.ras_fix_actions[rq_fe_pred_pkg::RQ_FE_RAS_POPPUSH]));
-  if (u_dut.u_pred_chk.returns_checked < 1000)
-    fail($sformatf("pred_ras_swaps: only %0d return predictions checked", u_dut.u_pred_chk.returns_checked));
+  check_pred_ras_swaps();
 endtask
 
 task automatic run_pred(string name, output bit found);

@@ -260,8 +260,12 @@ task automatic test_spike_prog();
   $display("MEASURE cond_mispredicts_model %0d", u_backend.pred.cond_mispredicts);
   $display("MEASURE cond_mpki_rtl %.3f", rtl_mpki);
   $display("MEASURE cond_mpki_model %.3f", model_mpki);
+  // The delay-matched model lives in the prediction checker, which a netlist
+  // does not have.
+`ifndef RQ_GATE_LEVEL
   $display("MEASURE cond_mispredicts_delayed %0d", u_backend.cond_wrong_delayed);
   $display("MEASURE cond_mpki_delayed %.3f", delayed_mpki);
+`endif
   if (u_backend.pred.insns != u_backend.committed)
     fail($sformatf("predictor model saw %0d instructions, %0d committed", u_backend.pred.insns, u_backend.committed));
   report_common();
