@@ -12,13 +12,13 @@ The repository also holds the first companion block, the load-store unit
 `rq_lsu` (see [Load-store unit](#load-store-unit) below), which plugs into
 Randers-IQ's load and store-address ports and can be used alone. The second
 companion block, the decoupled fetch front end `rq_fe` (see
-[Fetch front end](#fetch-front-end)), is in the repository too and can also
-be used alone. It is not released yet.
+[Fetch front end](#fetch-front-end)), can also be used alone.
 
-The latest release is 1.1, in which Randers-IQ's RTL is as it was in release
-1.0 and the load-store unit is released with it. Since then the load-store
-unit's allocation and retry paths were retimed, so that every legal fence-queue
-size meets 400 MHz, and the fetch front end was added. The RTL is Verilog-2005 and Randers-IQ
+The latest release is 1.2, in which the fetch front end is released.
+Randers-IQ's RTL is as it was in release 1.0. The load-store unit's
+allocation and retry paths were retimed after release 1.1, so that every
+legal fence-queue size meets 400 MHz, and its store queue lost an input it
+no longer read. The RTL is Verilog-2005 and Randers-IQ
 ships in two builds from one source. The full build compares 7-bit tags in every queue entry. The
 split build divides the queue into regions that compare 5, 6 and 7 bits and
 steers each op by the widest tag it still waits for.
@@ -98,8 +98,8 @@ cross compiler and the device-tree compiler from Debian, and the ISA
 simulator from the PyPI package `spike`, unpacked under `build/`), then runs
 `make lint`, `make progs-check`, `make test`, `make unit`, `make elab`,
 the same lint, test and elaboration targets with `BLOCK=lsu` and with
-`BLOCK=fe`, `make formal`,
-`make mutants-ci`, `make coverage` and `make coverage BLOCK=lsu`, and ends with one
+`BLOCK=fe`, `make formal`, `make mutants-ci`, `make coverage`,
+`make coverage BLOCK=lsu` and `make coverage BLOCK=fe`, and ends with one
 `N passed, N failed` line. The program tests are RV64IM programs of our own
 in `dv/tests/cases`, built with `gcc-riscv64-unknown-elf` and run in Spike
 with `--log-commits`. The testbench compares every committed destination
@@ -491,10 +491,14 @@ block, so there are no registers and no register header.
 | `make test BLOCK=fe TEST=stream` | one test of the front end (`SEED=` picks the seed) |
 | `make test BLOCK=fe TEST=spike_prog PROG=qsort` | a program's path from the ISA simulator's commit log, fetched with the random cache and backend |
 | `make test BLOCK=fe` | the whole regression, [dv/fe/regress.list](dv/fe/regress.list) |
-| `make compare BLOCK=fe` | conditional mispredictions per 1,000 instructions of the front end and of the reference model's predictor updated without delay, for every program |
+| `make compare BLOCK=fe` | conditional mispredictions per 1,000 instructions of the front end, of the reference predictor trained in the front end's own cycles, and of the reference predictor updated without delay, for every program |
 | `make unit` | also runs the bit-exact unit testbenches of `rq_fe_tage` and `rq_fe_btb` and the RAM wrapper's |
 | `make lint BLOCK=fe`, `make elab BLOCK=fe` | lint and the synthesis tool's structural checks, with the RAM macros as black boxes |
 | `make synth BLOCK=fe` | full-size synthesis at 400 MHz, ASAP7 slow corner, with the ten RAM macros and the named paths |
+| `make coverage BLOCK=fe` | line and branch coverage of `rtl/fe` and `rtl/ram` under Verilator over the whole regression, and the test plan's cover points |
+| `make formal` | also the front end's proofs (FTQ, instruction queue, return stack, progress bounds) |
+| `make pnr BLOCK=fe`, `make equiv BLOCK=fe` | layout unit by unit with the FTQ at 16 entries, and equivalence of every routed unit, outside CI (see [syn/README.rst](syn/README.rst)) |
+| `make gls BLOCK=fe` | the stream and reset_mid tests on the full-size synthesized netlist with the macro models, started from X |
 
 The testbench has a transaction-level reference model written from the
 specification. Its path oracle comes from the ISA simulator's commit log of
@@ -511,6 +515,18 @@ model (TAGE, BTB, return stack) is also the reference of the unit
 testbenches of `rq_fe_tage` and `rq_fe_btb`, which serialize lookups and
 training and match it bit for bit.
 
+A prediction checker, bound into every top-level test, drives the same
+predictor model from the front end's own cycles. It looks up each block as
+it leaves P1, with the block's start PC and index history, trains the model
+with each block in the cycle its training applies, and keeps a whole return
+stack of its own (committed part, pushes, links, checkpoints) driven by the
+P1 writes, the fixes and the training pops. Every P1 prediction must equal
+the model's, bit for bit: end slot, taken, next PC, and per slot the BTB
+hit, way and type, TAGE's provider, its counter, the alternate and the
+final direction. The return-stack top is compared in every cycle. The
+checker reads only unit ports named in the microarchitecture document, and
+a run that predicted blocks but checked none fails.
+
 ### Measured results
 
 | Figure | Target | Measured | Measured by |
@@ -521,27 +537,38 @@ training and match it bit for bit.
 | backend redirect in C: first new-path instruction at decode | C+4, or C+5 with a training write in C+1 | 2,890 redirects, 53 at C+5 with a write, none later | `make test BLOCK=fe TEST=redirect` |
 | branch with a repeating pattern of period 2 to 16 | at least 99% over 10,000 after 2,000 | 100.00% for every period | `make test BLOCK=fe TEST=pattern` |
 | returns at depth 16 or less mispredicted after their first encounter | none | 0 of 9,026, with 2,002 wrong paths that pop two or more and push | `make test BLOCK=fe TEST=calls` |
-| conditional mispredictions per 1,000 instructions against the model | within 10% (or 0.2) | within on 3 of 5 programs (table below) | `make compare BLOCK=fe` |
-| cells, flops | | 100,509, 21,172, and ten macros | `make synth BLOCK=fe` |
-| worst setup slack at 2,500 ps | 0 or more | +61.3 ps | `make synth BLOCK=fe` |
-| override, array data to the P0 PC register | within 2,500 ps | 1,740.3 ps, +671.5 ps | `make synth BLOCK=fe` |
-| override, array data to the drop of P0's read | within 2,500 ps | 1,484.7 ps, +946.6 ps | `make synth BLOCK=fe` |
-| fix, registered redirect through the queue read to the BTB address | within 2,500 ps | 2,023.9 ps, +376.1 ps | `make synth BLOCK=fe` |
-| early redirect, F3 compare to its register | within 2,500 ps | 912.2 ps, +1,523.4 ps | `make synth BLOCK=fe` |
-| predecode, cache data to the instruction queue | within 2,500 ps | 2,351.4 ps, +87.7 ps | `make synth BLOCK=fe` |
-| training, training registers through TAGE's decision | within 2,500 ps | 1,482.8 ps, +929.2 ps | `make synth BLOCK=fe` |
-| decode port, ready to the queue pointers | within 2,500 ps | 1,013.2 ps, +1,400.9 ps | `make synth BLOCK=fe` |
+| P1 predictions equal to the reference predictor trained in the front end's cycles | every one | 1,366,394 of 1,366,394 over the 63 runs, 87,240 of them returns | `make test BLOCK=fe` |
+| conditional mispredictions per 1,000 instructions against the model updated without delay | within 10% (or 0.2) | within on 3 of 5 programs (table below) | `make compare BLOCK=fe` |
+| cells, flops | | 99,187, 21,171, and ten macros | `make synth BLOCK=fe` |
+| worst setup slack at 2,500 ps | 0 or more | +75.3 ps | `make synth BLOCK=fe` |
+| override, array data to the P0 PC register | within 2,500 ps | 1,736.8 ps, +675.0 ps | `make synth BLOCK=fe` |
+| override, array data to the drop of P0's read | within 2,500 ps | 1,513.6 ps, +893.5 ps | `make synth BLOCK=fe` |
+| fix, registered redirect through the queue read to the BTB address | within 2,500 ps | 2,061.8 ps, +338.2 ps | `make synth BLOCK=fe` |
+| early redirect, F3 compare to its register | within 2,500 ps | 758.9 ps, +1,676.6 ps | `make synth BLOCK=fe` |
+| predecode, cache data to the instruction queue | within 2,500 ps | 2,339.9 ps, +99.2 ps | `make synth BLOCK=fe` |
+| training, training registers through TAGE's decision | within 2,500 ps | 1,504.1 ps, +932.8 ps | `make synth BLOCK=fe` |
+| decode port, ready to the queue pointers | within 2,500 ps | 1,037.0 ps, +1,377.7 ps | `make synth BLOCK=fe` |
+| layout of the eight units (FTQ at 16 entries): unrouted nets, router DRC violations | every net routed, no violation | 0, 0 in every unit, 7,798 to 37,842 cells each | `make pnr BLOCK=fe` |
+| layout setup slack, WC / BC, worst unit | 0 or more | +68.2 / +673.0 ps (`rq_fe_tage`) | `make pnr BLOCK=fe` |
+| layout hold slack, WC / BC, worst unit | 0 or more | +37.1 (`rq_fe_bpu`) / +17.5 ps (`rq_fe_ftq`) | `make pnr BLOCK=fe` |
+| routed netlists against the RTL, macros at their pins | proved equal | 8 of 8 proved, 53 s | `make equiv BLOCK=fe` |
+| full-size synthesized netlist from X: tests, unknown control outputs after reset and the walk | pass, none | stream and reset_mid pass, none | `make gls BLOCK=fe` |
+| RTL lines and branches of `rtl/fe` and `rtl/ram` covered | 90% each | 100% of 877 line points, 100% of 318 branch points, no exclusion | `make coverage BLOCK=fe` |
+| cover points of the test plan hit | every one | 60 of 60 | `make coverage BLOCK=fe` |
 
 `make compare BLOCK=fe` printed these figures, each from the program's
-regression run (random cache and backend, seed 1).
+regression run (random cache and backend, seed 1). The delay-matched model
+is the checker's, trained in the front end's own cycles, and its figure
+equals the front end's on every program, as it must when every prediction
+matches.
 
-| Program | Front end | Model | Difference | Limit |
-| --- | --- | --- | --- | --- |
-| qsort | 55.913 | 55.653 | +0.260 | 5.565 |
-| list | 2.914 | 2.331 | +0.583 | 0.233 |
-| matmul | 3.444 | 3.392 | +0.052 | 0.339 |
-| crc32 | 2.698 | 2.186 | +0.512 | 0.219 |
-| muldiv | 6.088 | 5.649 | +0.439 | 0.565 |
+| Program | Front end | Delay-matched model | Model without delay | Difference | Limit |
+| --- | --- | --- | --- | --- | --- |
+| qsort | 55.913 | 55.913 | 55.653 | +0.260 | 5.565 |
+| list | 2.914 | 2.914 | 2.331 | +0.583 | 0.233 |
+| matmul | 3.444 | 3.444 | 3.392 | +0.052 | 0.339 |
+| crc32 | 2.698 | 2.698 | 2.186 | +0.512 | 0.219 |
+| muldiv | 6.088 | 6.088 | 5.649 | +0.439 | 0.565 |
 
 The regression of `make test BLOCK=fe` has 58 runs: the targets above, the
 five programs, generated programs with random traffic, cache answers around
