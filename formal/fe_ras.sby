@@ -33,4 +33,5 @@ setundef -anyseq
 ../rtl/fe/rq_fe_defs.vh
 rq_fe_ras_ideal_chk.sv
 rq_fe_ras_repair_chk.sv
+rq_fe_ras_levels.vh
 fe_ras_harness.sv

@@ -75,49 +75,7 @@ module rq_fe_ras_repair_chk #(
 
   integer block;
 
-  function automatic has_push;
-    input [OP_W-1:0] op;
-    begin
-      has_push = op == RQ_FE_RAS_PUSH || op == RQ_FE_RAS_POPPUSH;
-    end
-  endfunction
-
-  function automatic signed [DEPTH_W-1:0] step;
-    input [OP_W-1:0] op;
-    input signed [DEPTH_W-1:0] depth;
-    begin
-      case (op)
-        RQ_FE_RAS_PUSH: step = depth + 1;
-        RQ_FE_RAS_POP: step = depth - 1;
-        default: step = depth;
-      endcase
-    end
-  endfunction
-
-  function automatic [LEVELS_W-1:0] write_levels;
-    input [OP_W-1:0] op;
-    input [VPC_W-1:0] addr;
-    input [LEVELS_W-1:0] levels;
-    input signed [DEPTH_W-1:0] depth;
-    reg signed [DEPTH_W-1:0] level;
-    integer i;
-    begin
-      write_levels = levels;
-      level = op == RQ_FE_RAS_PUSH ? depth + 1 : depth;
-      for (i = 0; i < RAS_ENTRIES; i = i + 1)
-        if (has_push(op) && level == i) write_levels[i*VPC_W+:VPC_W] = addr;
-    end
-  endfunction
-
-  function automatic [VPC_W-1:0] level_addr;
-    input [LEVELS_W-1:0] levels;
-    input signed [DEPTH_W-1:0] depth;
-    integer i;
-    begin
-      level_addr = {VPC_W{1'b0}};
-      for (i = 0; i < RAS_ENTRIES; i = i + 1) if (depth == i) level_addr = levels[i*VPC_W+:VPC_W];
-    end
-  endfunction
+  `include "rq_fe_ras_levels.vh"
 
   // committed ideal stack, push address of each block, oldest live block
   reg [LEVELS_W-1:0] cmt_levels;
