@@ -1,29 +1,38 @@
 // Directed tests of the predictor against the reference model, included in tb_fe
 
-// One chunk: a random cond branch in slot 0, two fillers and an indirect
+// A chunk with a random cond branch in slot 0, two fillers and an indirect
 // jump in slot 3 whose target alternates, so every pass that reaches slot 3
 // corrects its BTB way and trains in a write cycle. A taken branch leaves by
 // its own chunk. Passes overlap in flight, so the branch's counter often
-// moves between a pass's prediction and its training.
-function automatic void gen_pred_write_step(int count);
-  int top;
-  int taken;
-  int targets[$];
+// moves between a pass's prediction and its training, mostly while the
+// chunk warms up. Each exit loops back to the chunk about passes times and
+// then goes on to the next chunk, in rows of its own, so the run warms up
+// many chunks one after another.
+function automatic void gen_pred_write_step(int chunks, int passes, int count);
+  int tops[$];
   prog = new();
-  top = prog.here();
-  taken = prog.new_label();
-  for (int t = 0; t < 2; t++) targets.push_back(prog.new_label());
-  prog.cond(taken, COND_RANDOM, 25, 0);
-  prog.fillers(2);
-  prog.jalr(5'd0, 5'd6, TARGET_CYCLE, targets);
-  foreach (targets[t]) begin
+  for (int c = 0; c < chunks; c++) tops.push_back(prog.new_label());
+  for (int c = 0; c < chunks; c++) begin
+    int taken = prog.new_label();
+    int next = tops[(c + 1) % chunks];
+    int targets[$];
+    for (int t = 0; t < 2; t++) targets.push_back(prog.new_label());
+    prog.align_to((prog.pc + 15) & ~64'hf);
+    prog.place(tops[c]);
+    prog.cond(taken, COND_RANDOM, 25, 0);
+    prog.fillers(2);
+    prog.jalr(5'd0, 5'd6, TARGET_CYCLE, targets);
+    foreach (targets[t]) begin
+      prog.align_to(prog.pc + 32);
+      prog.place(targets[t]);
+      prog.cond(tops[c], COND_LOOP, passes, 0);
+      prog.jal(5'd0, next);
+    end
     prog.align_to(prog.pc + 32);
-    prog.place(targets[t]);
-    prog.jal(5'd0, top);
+    prog.place(taken);
+    prog.cond(tops[c], COND_LOOP, passes, 0);
+    prog.jal(5'd0, next);
   end
-  prog.align_to(prog.pc + 32);
-  prog.place(taken);
-  prog.jal(5'd0, top);
   prog.resolve();
   prog.walk(CODE_BASE, count);
 endfunction
@@ -32,7 +41,7 @@ endfunction
 // saturated toward the outcome at prediction, has since been moved by an
 // older pass. TAGE must step it back in that cycle.
 task automatic test_pred_btb_write_step();
-  gen_pred_write_step(50000);
+  gen_pred_write_step(16, 100, 50000);
   backend_perfect(1, 6);
   begin_path(400000);
   run_path();

@@ -570,48 +570,96 @@ matches.
 | crc32 | 2.698 | 2.698 | 2.186 | +0.512 | 0.219 |
 | muldiv | 6.088 | 6.088 | 5.649 | +0.439 | 0.565 |
 
-The regression of `make test BLOCK=fe` has 58 runs: the targets above, the
+The regression of `make test BLOCK=fe` has 63 runs: the targets above, the
 five programs, generated programs with random traffic, cache answers around
-hitting blocks, out-of-range PCs, and 39 directed tests, one for each row of
-the specification's table of events that meet and one for each corner the
-plan names (early redirects of each cause, flushes, out-of-order redirects,
+hitting blocks, out-of-range PCs, and 44 directed tests, one for each row of
+the specification's table of events that meet, one for each corner the plan
+names (early redirects of each cause, flushes, out-of-order redirects,
 aliases, return-stack overflow, pointer wrap, a full queue, reset in
-mid-traffic, the first access after the walk). Every run passes on seeds 1,
-2 and 3. Of the 30 rows of the mutant table over `rtl/fe` and the RAM
-wrapper (m66 to m95, 15 in control logic), 29 are killed by a test and run in
-CI, and 1 is waived because it changes the reset value of a training register
-that is loaded before any use (`make mutants`, reasons in
-[dv/mutants/results.tsv](dv/mutants/results.tsv)). Two of the kills come from
-a checker of the history rules bound into every test, added when they
+mid-traffic, the first access after the walk), two for the predictor
+(a training write cycle made for the BTB after a counter moved, and
+coroutine swaps by return and call) and three for cover points. Every run
+passes on seeds 1 to 7. The prediction checker found one fault in the RTL:
+a training write cycle that only the BTB asked for left TAGE's rows
+unchanged, so a counter that had moved since prediction did not step. It
+was fixed, and `pred_btb_write_step` shows it.
+
+`make coverage BLOCK=fe` runs the whole regression under Verilator. The 60
+cover points are one per row of the table of events that meet, each
+early-redirect cause, each branch type predicted and trained, BTB insert,
+correct and invalidate, TAGE allocation that finds an entry and one that
+fails, the useful-bit clear, the use-alternate counter in both directions
+and the final direction from the alternate and from a weak provider,
+return-stack overflow and repair after each stack action, a full FTQ, the
+wrap of every FTQ pointer, a full instruction queue, and miss, nack, error
+and refill each followed by a hitting block. They read the top's ports and
+unit ports only, and each names a test that hits it in
+[doc/fe_cover_points.rst](doc/fe_cover_points.rst).
+
+`make formal` proves at small sizes that the FTQ's train, commit, fetch,
+prefetch and predict pointers stay in order under any fix, commit and pop
+and that every block written is trained exactly once or dropped by a fix
+(4 and 8 entries), that the instruction queue hands decode every
+instruction once and in order with decode ready low at random and clears
+(8 and 12 entries), that after any mix of P1 actions, fixes and training
+the return-stack top equals that of an ideal stack rebuilt from the
+surviving blocks while the depth stays below the stack size (4 entries),
+that with decode ready, no error and refills within two cycles the block at
+the fetch pointer is requested within 2 cycles, and that a committed block
+is trained within 3 cycles plus one per fix whatever P0 does and with a
+full FTQ. All five are unbounded (k-induction or pdr), and every property
+also runs as a concurrent assertion in every test of the front end.
+[formal/README.rst](formal/README.rst) has the harnesses, assumptions and
+run times.
+
+Of the 30 rows of the mutant table over `rtl/fe` and the RAM wrapper (m66 to
+m95, 15 in control logic), 29 are killed by a test and run in CI, and 1 is
+waived because it changes the reset value of a training register that is
+loaded before any use (`make mutants`, reasons in
+[dv/mutants/results.tsv](dv/mutants/results.tsv)). Two of the kills come
+from a checker of the history rules bound into every test, added when they
 survived the first runs.
 
 ### Known issues
 
-The front end is not a release yet: line and branch coverage, proofs,
-layout, equivalence and gate-level runs are still to come. What else is open
+Release 1.2 has every feature of the front end's specification, and no
+test, proof or check shows a data corruption or a hang. What is still open
 is listed here.
 
-- The conditional misprediction rate is more than 10% (and 0.2) above the
-  model's on list (+0.583 per 1,000 instructions against a limit of 0.233)
-  and crc32 (+0.512 against 0.219), `make compare BLOCK=fe`. A trial run
-  without flushes and cache misses and with the fastest legal commit, which
-  is not kept as a test, left the same gap. In crc32 it is spread over the
-  branches in proportion to their mispredictions (59 against 47 in all),
-  which points to the delay between prediction and training in short
-  programs where warm-up dominates, not to a rule of the predictor.
-- The block synthesizes to 100,509 cells, above the plan's 60,000 to 90,000.
-  The FTQ alone is about 40,000 cells (32 entries of about 317 bits in flops
+- The conditional misprediction rate is more than 10% (and 0.2) above that
+  of the model updated without delay on list (2.914 against 2.331 per 1,000
+  instructions, limit 0.233) and crc32 (2.698 against 2.186, limit 0.219),
+  `make compare BLOCK=fe`, so that target is missed. The same model trained
+  in the front end's own cycles gives exactly the front end's figure on
+  every program (table above), and every prediction matches it, so the gap
+  is the delay between prediction and training and not a fault of the
+  predictor. Training follows commit, as the plan requires, and a loop
+  iteration is often predicted before the previous one is trained.
+- The block synthesizes to 99,187 cells, above the plan's 60,000 to 90,000.
+  The FTQ alone is about 41,000 cells (32 entries of about 317 bits in flops
   with their read multiplexers), and the instruction queue holds 1,869 flops
-  against a budget of about 1,300, because each instruction keeps its full PC
-  and target. The layout will have to run unit by unit or at reduced sizes.
+  against a budget of about 1,300, because each instruction keeps its full
+  PC and target.
+- No legal size with the ten macros fits one layout run, so the front end is
+  laid out unit by unit with the FTQ at 16 entries. Paths between units and
+  the 32-entry FTQ are timed only in `make synth BLOCK=fe`, and each unit's
+  ports get the common 600 ps budgets rather than the front end's own split.
 - The predecode path from the cache data to the instruction queue has the
-  least margin (+87.7 ps, worst +61.3 ps overall), and the synthesis result
-  moves with unrelated changes.
-- No top-level test compares the front end's predictions bit for bit with a
-  model of the same timing. The unit testbenches do that for TAGE and the
-  BTB, a bound checker follows the history rules, and the top-level tests
-  check prediction quality only through the targets, so a fault that changes
-  predictions alone can pass them.
+  least margin of the named paths (+99.2 ps, worst +75.3 ps overall), and
+  the synthesis result moves with unrelated changes.
+- The return-stack proof compares only while the committed depth stays
+  within the stack, and the fetch progress bound assumes no error, decode
+  ready and refills within two cycles. The training bound is proved on
+  `rq_fe_bpu` alone with its array data as free inputs, and the fetch
+  bound's simulation twin reads two registers of the fetch unit by name.
+  The instruction-queue proof is read by Yosys's own Verilog reader, because
+  the slang reader makes two drivers of a static function's local variable.
+- The prediction checker checks out-of-range blocks for their end slot and
+  taken bit only, and the return stack's read port for unpredicted returns
+  only through the targets of early redirects.
+- The RAM macros are checked at their pins only, in the equivalence check
+  and in elaboration, and simulated with the testbench's own models. The
+  routed netlists are proved, not simulated.
 - A return address past the top of the PC range wraps to 0, and targets are
   trained with their low bits, so code must not run into the last chunk of
   the range (stated in the specification).
