@@ -537,7 +537,7 @@ a run that predicted blocks but checked none fails.
 | backend redirect in C: first new-path instruction at decode | C+4, or C+5 with a training write in C+1 | 2,890 redirects, 53 at C+5 with a write, none later | `make test BLOCK=fe TEST=redirect` |
 | branch with a repeating pattern of period 2 to 16 | at least 99% over 10,000 after 2,000 | 100.00% for every period | `make test BLOCK=fe TEST=pattern` |
 | returns at depth 16 or less mispredicted after their first encounter | none | 0 of 9,026, with 2,002 wrong paths that pop two or more and push | `make test BLOCK=fe TEST=calls` |
-| P1 predictions equal to the reference predictor trained in the front end's cycles | every one | 1,366,394 of 1,366,394 over the 63 runs, 87,240 of them returns | `make test BLOCK=fe` |
+| P1 predictions equal to the reference predictor trained in the front end's cycles | every one | 1,367,013 of 1,367,013 over the 63 runs, 87,240 of them returns | `make test BLOCK=fe` |
 | conditional mispredictions per 1,000 instructions against the model updated without delay | within 10% (or 0.2) | within on 3 of 5 programs (table below) | `make compare BLOCK=fe` |
 | cells, flops | | 99,187, 21,171, and ten macros | `make synth BLOCK=fe` |
 | worst setup slack at 2,500 ps | 0 or more | +75.3 ps | `make synth BLOCK=fe` |
