@@ -152,7 +152,7 @@ update) and the T0 array.
    * - ``rq_tage_tr_apply_write``
      - in
      - 1
-     - with apply: write the changed rows, from the rows read in the previous cycle at the registered indices and tags
+     - with apply: write the changed rows, from the rows read in the previous cycle at the registered indices and tags; high in every training write cycle, also one that only the BTB needs
    * - ``rq_tage_walk_en``, ``rq_tage_walk_idx``
      - in
      - 1, ``N0``
