@@ -359,13 +359,8 @@ module rq_fe_pred_chk #(
     block.slot = last;
     block.btype = rq_ftq_tr_pd_type[last*TYPE_W+:TYPE_W];
     block.target = rq_ftq_tr_fin_target;
-    block.kind = RQ_FE_BTB_NOP;
-    if (rq_ftq_tr_fin_taken && !hit && block.btype != RQ_FE_TYPE_NONE) block.kind = RQ_FE_BTB_INSERT;
-    else if (hit && last == int'(rq_ftq_tr_pred_end) && rq_ftq_tr_pred_taken) begin
-      if (block.btype == RQ_FE_TYPE_NONE) block.kind = RQ_FE_BTB_INVALIDATE;
-      else if (rq_ftq_tr_fin_taken && !is_return(hit_type) && rq_ftq_tr_fin_target != rq_ftq_tr_pred_target)
-        block.kind = RQ_FE_BTB_CORRECT;
-    end
+    block.kind = btb_training_kind(rq_ftq_tr_fin_taken, hit, last == int'(rq_ftq_tr_pred_end) && rq_ftq_tr_pred_taken,
+                                   hit_type, block.btype, rq_ftq_tr_fin_target != rq_ftq_tr_pred_target);
     return block;
   endfunction
 
@@ -391,9 +386,8 @@ module rq_fe_pred_chk #(
   endfunction
 
   // A block writes when TAGE or the BTB changes an array, and then every
-  // TAGE rule is applied to the rows as read. TAGE may skip its own write in
-  // a cycle made for the BTB alone, but only while no counter has moved since
-  // prediction, because the rows would then not change.
+  // TAGE rule is applied to the rows as read, so TAGE's write strobe is high
+  // in every write cycle.
   task automatic apply_training();
     train_t block;
     bit tage_write;
@@ -409,18 +403,15 @@ module rq_fe_pred_chk #(
     tage_write = tage.changes_array(block.tage);
     write = tage_write || block.kind != RQ_FE_BTB_NOP;
     rows_write = write;
-    if ((tage_write && rq_tage_tr_apply_write !== 1'b1) || (!write && rq_tage_tr_apply_write !== 1'b0))
-      mismatch(name, "TAGE write decision", $sformatf("%0d", tage_write), $sformatf("%0d", rq_tage_tr_apply_write));
+    if (write && !tage_write && counter_steps(block.tage)) moved_counter_steps++;
 
-    // After reporting a missed step we follow the RTL and leave the rows, so
-    // one missed write is not reported again at every later lookup.
-    if (write && !tage_write && counter_steps(block.tage)) begin
-      moved_counter_steps++;
-      if (rq_tage_tr_apply_write !== 1'b1) begin
-        mismatch(name, "TAGE rows in the BTB's write cycle", "written (a counter moved since prediction)",
-                 "not written");
-        rows_write = 1'b0;
-      end
+    // After a wrong strobe we follow the RTL, so one missed write is not
+    // reported again at every later lookup.
+    if (rq_tage_tr_apply_write !== write) begin
+      mismatch(name, "TAGE write strobe",
+               $sformatf("%0d (TAGE change %0d, BTB kind %0d)", write, tage_write, block.kind),
+               $sformatf("%0d", rq_tage_tr_apply_write));
+      rows_write = rq_tage_tr_apply_write === 1'b1;
     end
 
     if (block.kind != RQ_FE_BTB_NOP && (rq_btb_wr_en !== 1'b1 || rq_btb_wr_kind !== block.kind))

@@ -108,6 +108,19 @@ package rq_fe_pred_pkg;
     return btype == RQ_FE_TYPE_RET || btype == RQ_FE_TYPE_RETCALL;
   endfunction
 
+  // BTB training of a block ending at its final end slot: at most one of
+  // insert, correct and invalidate
+  function automatic bit [RQ_FE_BTB_KIND_W-1:0] btb_training_kind(bit taken, bit hit, bit hit_is_pred_end,
+                                                                   btype_t hit_type, btype_t pd_type,
+                                                                   bit target_differs);
+    if (taken && !hit && pd_type != RQ_FE_TYPE_NONE) return RQ_FE_BTB_INSERT;
+    if (hit && hit_is_pred_end) begin
+      if (pd_type == RQ_FE_TYPE_NONE) return RQ_FE_BTB_INVALIDATE;
+      if (taken && !is_return(hit_type) && target_differs) return RQ_FE_BTB_CORRECT;
+    end
+    return RQ_FE_BTB_NOP;
+  endfunction
+
   // TAGE
 
   // per-slot metadata, {final, pA, provider counter, P} from the top bit down
@@ -665,7 +678,7 @@ package rq_fe_pred_pkg;
     function void finish(int last, bit taken, vpc_t target, btype_t pd_type, bit redirected,
                          longint unsigned end_pc);
       tage_train_t trained;
-      bit [RQ_FE_BTB_KIND_W-1:0] kind = RQ_FE_BTB_NOP;
+      bit [RQ_FE_BTB_KIND_W-1:0] kind;
       bit changes;
       bit [RQ_FE_RAS_OP_W-1:0] action;
       hist_t hist_before = hist;
@@ -682,13 +695,8 @@ package rq_fe_pred_pkg;
         end
       end
 
-      // BTB: at most one of insert, correct and invalidate
-      if (taken && !btb_pred.hit[last] && pd_type != RQ_FE_TYPE_NONE) kind = RQ_FE_BTB_INSERT;
-      else if (btb_pred.hit[last] && last == pred_end && pred_taken) begin
-        if (pd_type == RQ_FE_TYPE_NONE) kind = RQ_FE_BTB_INVALIDATE;
-        else if (taken && !is_return(btb_pred.btype[last]) && target != pred_target)
-          kind = RQ_FE_BTB_CORRECT;
-      end
+      kind = btb_training_kind(taken, btb_pred.hit[last], last == pred_end && pred_taken, btb_pred.btype[last],
+                               pd_type, target != pred_target);
 
       changes = tage.changes_array(trained) || kind != RQ_FE_BTB_NOP;
       void'(tage.train(trained, changes));
