@@ -28,6 +28,12 @@ to 96 are free. ``rq_disp_ready`` is low in cycles 0 and 1 and rises in cycle
 2. The first tags handed out after reset are 1, 2, 3 and so on, in program
 order, until the first commit or mispredict returns a tag.
 
+The execution units, the load unit and commit must drop every op from before
+a reset, as they do for a flush, and send no broadcast, cancel, refill,
+resolve or commit for it. This matters when the block is reset alone while the
+rest of the core keeps running, because the tags of the old ops are handed
+out again.
+
 Dispatch
 --------
 
@@ -201,11 +207,11 @@ Issue ports
      - the op that was on port ``p`` in the previous cycle is replayed
 
 Ports are 0 ALU0, 1 ALU1, 2 ALU/branch, 3 mul/div, 4 load and 5
-store-address. A store is issued once, when both its sources are ready. An op
-is "on its port" in the cycle its valid is high, cycle T below, and the unit
-always takes it. ``rq_iss_ready[p]`` high in cycle N allows the block to
-present an op on port ``p`` in N+1. With ready low in N, valid is low in N+1.
-While a port's valid is low, its other issue outputs are 0.
+store-address. A store is issued with both its sources, the address and the
+data. An op is "on its port" in the cycle its valid is high, cycle T below,
+and the unit always takes it. ``rq_iss_ready[p]`` high in cycle N allows the
+block to present an op on port ``p`` in N+1. With ready low in N, valid is
+low in N+1. While a port's valid is low, its other issue outputs are 0.
 
 Each port takes the oldest op bound to it whose sources are ready or
 speculatively ready. Alu ops are bound to one of ports 0 to 3 at dispatch by a
@@ -294,8 +300,8 @@ External tag buses
 A divide on its port in T may broadcast in T+2 or later, once. A refill
 follows the cancel of its load, in the cycle after the cancel or later, once.
 Tag 0 is never broadcast. A unit must not broadcast the tag of an op that was
-killed, by a port kill, a mispredict or a flush, from the cycle after the
-kill.
+killed, by a port kill, a mispredict, a flush or a reset of the block, from
+the cycle after the kill.
 
 Load speculation and replay
 ---------------------------
@@ -326,7 +332,8 @@ other ops, on the cancelled load.
 
 * Ops still waiting in the block become pending again and issue later, after
   the refill wakes their sources again. Their age is unchanged.
-* An op granted in C that depended on the load is not presented in C+1.
+* An op granted in C that depended on the load is not presented, and its port
+  presents nothing in C+1.
 * An op on its port in C that depended on the load gets ``rq_iss_kill`` on its
   port in C+1. The unit must drop it as it drops a mispredicted op: no branch
   resolve, no external broadcast and no completion. The block issues it again
@@ -373,7 +380,9 @@ A mispredict of ``t`` in cycle M kills every op in the block whose mask holds
 ``t``, including a bundle that transfers in M. The map is restored to its
 state just after the branch. Checkpoint ``t`` and every checkpoint whose
 branch holds ``t`` in its mask are released. Every tag given to a killed op
-returns to the free list. Ops on their ports in M are killed by their units.
+returns to the free list, including the tags taken by a bundle in RN1 or RN2,
+and can be handed out again from M+3. Ops on their ports in M are killed by
+their units.
 ``rq_disp_ready`` may be high again in M+1.
 
 No port presents an op whose mask holds ``t`` in M+1. Two kinds of op could
@@ -430,7 +439,8 @@ Commit
 Ops commit in program order, only after they have been reported, have
 completed, and can no longer be killed. A commit with ``rd`` of 0 has no
 effect. Otherwise the committed map takes the new tag and the old tag is
-freed. A freed tag can be handed out again from the cycle after the commit.
+freed. A tag freed by a commit in cycle C can be handed out again from C+3,
+because the free list picks in two stages, at most four tags a cycle.
 
 Flush
 -----
@@ -483,6 +493,8 @@ Events
 
 Every event output is a register. ``rq_evt_renamed`` counts the reports
 given in the same cycle. Every other event describes the previous cycle.
+``rq_evt_mispredict`` and ``rq_evt_replay`` stay low for a mispredict or
+cancel in a flush cycle.
 
 .. list-table::
    :header-rows: 1
@@ -532,7 +544,8 @@ When events meet
      - the kill wins, and the op is not presented in the next cycle
    * - a mispredict of ``t`` and a cancel
      - both apply; killed ops are gone, survivors that depended on the load
-       wait again
+       wait again, and a cancel of a load that the mispredict kills has no
+       effect
    * - a correct resolve of ``t`` and a dispatched op carrying ``t``
      - the op's mask loses ``t``; a later reuse of ``t`` does not touch it
    * - a correct resolve of ``t`` and an op on its port with ``t``
@@ -547,7 +560,7 @@ When events meet
      - the map ends with slot 3's tag, each slot's old tag is the previous
        slot's new tag
    * - a commit freeing tag ``p`` and the tag pick
-     - ``p`` can be handed out from the next cycle
+     - ``p`` can be handed out from the third cycle after the commit
    * - a flush and anything else
      - the flush wins, after that cycle's commits
    * - ``rq_iss_ready`` low and a ready op
