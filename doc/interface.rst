@@ -30,9 +30,8 @@ order, until the first commit or mispredict returns a tag.
 
 The execution units, the load unit and commit must drop every op from before
 a reset, as they do for a flush, and send no broadcast, cancel, refill,
-resolve or commit for it. This matters when the block is reset alone while the
-rest of the core keeps running, because the tags of the old ops are handed
-out again.
+resolve or commit for it, because their tags are handed out again after the
+reset.
 
 Dispatch
 --------
@@ -332,8 +331,8 @@ other ops, on the cancelled load.
 
 * Ops still waiting in the block become pending again and issue later, after
   the refill wakes their sources again. Their age is unchanged.
-* An op granted in C that depended on the load is not presented, and its port
-  presents nothing in C+1.
+* An op granted in C that depended on the load is not presented in C+1, and
+  its port presents nothing in that cycle.
 * An op on its port in C that depended on the load gets ``rq_iss_kill`` on its
   port in C+1. The unit must drop it as it drops a mispredicted op: no branch
   resolve, no external broadcast and no completion. The block issues it again
