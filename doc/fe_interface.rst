@@ -59,8 +59,8 @@ A *fetch block* starts at any instruction of a chunk (its *start slot*) and
 ends at the chunk's slot 3 or earlier at its first slot predicted taken (its
 *end slot*). Each block gets an FTQ *id*. Ids are handed out in order modulo
 ``FTQ_ENTRIES``, starting at 0 after reset. A block is *live* from the cycle
-after it is predicted until it is trained, and it is *uncommitted* until the
-backend commits it.
+after it is predicted until training frees its FTQ entry, and it is
+*uncommitted* until the backend commits it.
 
 Branch types are those of the RISC-V unprivileged specification's return
 address stack hints (section "Unconditional Jumps"). A register is a *link
@@ -284,7 +284,7 @@ reaches an output in the same cycle.
      - ``PC_W - 6``
      - line address of the hint
 
-.. list-table:: Performance events, each 1 for one cycle per event, in the cycle after the event (walk stalls in the walk cycle itself)
+.. list-table:: Performance events, each 1 for one cycle per event, in the cycle after the event, except walk stalls, empty decode cycles and the three TAGE allocation events, which are 1 in their own cycle
    :header-rows: 1
 
    * - Port
@@ -322,7 +322,7 @@ reaches an output in the same cycle.
      - error answers taken
    * - ``rq_fe_ev_ibuf_empty``
      - 1
-     - no valid instruction at the decode port, after the walk
+     - a cycle with no valid instruction at the decode port, from the first cycle after the walk
    * - ``rq_fe_ev_train_block``
      - 1
      - a block was trained
@@ -331,16 +331,20 @@ reaches an output in the same cycle.
      - a training write cycle, which holds the arrays whether or not a row changes
    * - ``rq_fe_ev_alloc``
      - 1
-     - a TAGE entry was allocated
+     - a training write cycle allocates a TAGE entry
    * - ``rq_fe_ev_alloc_fail``
      - 1
-     - an allocation found no entry
+     - a training write cycle finds no entry to allocate
    * - ``rq_fe_ev_useful_clear``
      - 1
-     - every useful bit was cleared
+     - a training write cycle clears every useful bit
 
 A miss, nack or error answer counts only when fetch takes it, not when it
-belongs to a request whose answer is discarded.
+belongs to a request whose answer is discarded. When P0 is held both for
+FTQ room and by training, only ``rq_fe_ev_stall_train`` is 1. A block that
+is read in cycle R, written in R+1 and allocates an entry gives
+``rq_fe_ev_alloc`` in R+1 and ``rq_fe_ev_array_write`` and
+``rq_fe_ev_train_block`` in R+2.
 
 Reset and the walk
 ------------------
@@ -411,7 +415,7 @@ earlier cycle (the P0 cycle included) and none applied in the P1 cycle
 itself. The return-stack top that P1 uses is taken the same way. For example,
 a training write in the cycle before P0 is seen by that block's P1, both in
 the rows and in the use-alternate counter, while a block that changes no array
-and is trained in the P1 cycle is seen only by later blocks.
+and ends its training in the P1 cycle is seen only by later blocks.
 
 Global history
 ~~~~~~~~~~~~~~
@@ -606,19 +610,21 @@ A redirect or flush of block ``B`` restores the top to ``B``'s checkpoint,
 then applies the action of the redirected instruction's predecoded type
 (none for a flush). The action replaces ``B``'s own from prediction.
 
-When a block is trained its action is applied to the committed stack: a pop
-steps ``cp`` down, a push steps ``cp`` up and writes the address there, a pop
-then push writes the address at ``cp``. In the same cycle every reference to
-the block's push (the top, checkpoints and links, including those written in
-that cycle by P1 or a redirect) becomes that committed position.
+When a block's training starts, its action is applied to the committed
+stack: a pop steps ``cp`` down, a push steps ``cp`` up and writes the address
+there, a pop then push writes the address at ``cp``. In the same cycle every
+reference to the block's push (the top, checkpoints and links, including
+those written in that cycle by P1 or a redirect) becomes that committed
+position.
 
 FTQ and the backend
 -------------------
 
-Every block predicted in P1 is written to the FTQ. An entry is freed in the
-first cycle of its training, when training takes the block's data into
-registers of its own. P0 reads only when the number of live entries plus one for a
-block in P1 plus one is at most ``FTQ_ENTRIES``.
+Every block predicted in P1 is written to the FTQ and keeps its entry until
+training frees it (below). P0 reads only when the number of live entries
+plus one for a block in P1 plus one is at most ``FTQ_ENTRIES``. An entry
+still counts as live for this check in the cycle in which training frees
+it.
 
 Each entry has a *final* end slot, direction at the end and target. At
 prediction they are the predicted end slot, whether it was predicted taken,
@@ -702,24 +708,32 @@ redirect arrived.
 Training
 ~~~~~~~~
 
-Committed blocks are trained in order, one at a time. The decision uses the
+Committed blocks are trained in order. A block's first training cycle is
+the cycle after its commit, or the last training cycle of the block before
+it, whichever is later. A flush's own block, when it is not dropped, counts
+as committed in the flush's apply cycle. For example, a block committed in
+cycle C while the block before it is written in C+3 has its first training
+cycle in C+3.
+
+The first training cycle frees the block's entry and applies its stack
+action. The block is decided in its second training cycle, from the
 prediction-time data of the FTQ entry and the current useful bits. A block
 *changes an array* when a slot's counter would move (the stored counter is
 not already saturated toward the outcome), when an allocation has a
 candidate, or when a BTB insert, correction or invalidation applies. A block
-that changes no array takes no port cycle and is trained in one cycle. One
-that does is read in one cycle (all arrays, at its indices) and written in
-the next, and the predictor does not read in either cycle. In the write cycle
-every rule above is applied to the rows as read, and an array is written only
-where its new row differs from the row read (so a counter that has moved
-since prediction may step, and a block may end up writing nothing). The slots trained
-in TAGE are those from the start slot to the final end slot that hit in the
-BTB with type cond at prediction; the outcome is the final direction at the
-final end slot and not taken before it. The return stack's committed part
-takes the block's action in its first training cycle, in which its FTQ entry
-is freed. A block with a read and a write cycle must not wait for them,
-because P1 can write the freed id again before its write cycle, and the
-stack's references to the old push would then name the new block's.
+that changes no array takes no port cycle, and the rules above are applied
+in its second training cycle, which ends its training, so such blocks are
+trained one a cycle. A block that changes an array is read (all arrays, at
+its indices) from its third training cycle on, in the first cycle that P0
+does not take for its first read after a redirect or flush, and is written
+in the cycle after the read, which ends its training. P0 does not read in
+the read or the write cycle. In the write cycle every rule above is applied
+to the rows as read, and an array is written only where its new row differs
+from the row read (so a counter that has moved since prediction may step,
+and a block may end up writing nothing). The slots trained in TAGE are those
+from the start slot to the final end slot that hit in the BTB with type cond
+at prediction; the outcome is the final direction at the final end slot and
+not taken before it.
 
 Fetch
 -----
@@ -807,9 +821,10 @@ offset leads to an out-of-range block.
 
 The correction is checked in X+1 and registered, and is applied in X+2 like
 a backend redirect of that slot with the corrected direction, except that
-the instruction queue keeps its contents. The answer of the request made in
-X is discarded and nothing is written in X+1. The new path is at the decode
-port in X+5 with cache hits.
+the instruction queue keeps its contents and the decode port goes on
+presenting them. The answer of the request made in X is discarded and
+nothing is written in X+1. The new path is at the decode port in X+5 with
+cache hits.
 
 Prefetch
 --------
@@ -817,8 +832,12 @@ Prefetch
 The prefetch port hints the line of each FTQ block that fetch has not yet
 requested, in order, one block a cycle. A block whose line equals the last
 line hinted is skipped (in its cycle). The hints follow the FTQ after a
-redirect or flush, and the last line hinted is kept across them.
-Out-of-range blocks are not hinted. Hints are never repeated for a block.
+redirect or flush, and the last line hinted is kept across them. A hint
+in the apply cycle of a redirect or flush may name a block that the fix
+drops. After a miss, nack or error of block A, A counts as requested, and
+the blocks behind it whose answers were discarded count as not yet
+requested. Out-of-range blocks are not hinted. Hints are never repeated for
+a block.
 
 When events meet
 ----------------

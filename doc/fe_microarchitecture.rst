@@ -42,10 +42,11 @@ redirect is registered at the end of F3. The cycle after is the apply cycle,
 in which ``rq_fe_bpu`` drives the *fix bus* to every unit. The flush has
 priority, then the backend redirect, then the early redirect.
 
-Training runs in ``rq_fe_bpu``: a decide cycle for the block at the FTQ's
-train pointer, then, if it changes an array, a read cycle and a write cycle.
-The decision of the decide cycle is registered, so the read and write cycles
-are known from registers at the start of their cycle.
+Training runs in ``rq_fe_bpu``. The block at the FTQ's train pointer is
+taken into registers, decided in the next cycle and, if it changes an array,
+given a read cycle and a write cycle. The decision of the decide cycle is
+registered, so the read and write cycles are known from registers at the
+start of their cycle.
 
 Arrays
 ------
@@ -319,7 +320,7 @@ commit and train, each ``ID_W + 1`` bits. Also produces the prefetch hints.
    * - ``rq_ftq_tr_pop``
      - in
      - 1
-     - the block is trained; free it
+     - training takes the block; free it
    * - ``rq_ftq_pf_valid``, ``rq_ftq_pf_line``
      - out
      - 1, ``PC_W - 6``
