@@ -422,7 +422,7 @@ single-port SRAM macros behind the shared wrapper `rq_ram_sp`
 (`rtl/ram`), which other blocks can use too.
 
 ```
- redirect, flush, commit (registered)
+ redirect, flush (registered), commit
         |
   +-----v---------------------------+   +-----------+
   | rq_fe_bpu   P0: PC, hashes,     |<->| rq_fe_ubtb|  16 entries, same-cycle
