@@ -79,7 +79,8 @@ proc path_figures {report} {
   set end ""
   set file [open $report]
   foreach line [split [read $file] "\n"] {
-    regexp {^Endpoint (\S+), slack (\S+)} $line -> end slack
+    regexp {^Endpoint ([^,\s]+)} $line -> end
+    regexp {^Endpoint [^,]+, slack (\S+)} $line -> slack
     regexp {^Startpoint (\S+),} $line -> start
     regexp {^\s+(\S+)\s+arrival at} $line -> arrival
   }
@@ -104,35 +105,50 @@ foreach line [split [read $file] "\n"] {
 }
 close $file
 
+# Each path adds its summary line, and an error when it is missing, when its
+# slack can't be read or when it misses the clock.
 set summary {}
+set errors {}
 lappend summary "$top: $cells cells, $flops flops, $latches latches"
-lassign [path_figures $out_dir/worst_path.rpt] start end arrival slack
-lappend summary "worst path: slack $slack ps, arrival $arrival ps, $start -> $end"
+
+proc add_path {label report} {
+  global summary errors
+  lassign [path_figures $report] start end arrival slack
+  if {$slack eq ""} {
+    set slack unknown
+  }
+  if {$arrival eq ""} {
+    lappend summary "$label: no path found"
+    lappend errors "$label: no path found in $report"
+    return
+  }
+  if {$label eq "worst path"} {
+    lappend summary "$label: slack $slack ps, arrival $arrival ps, $start -> $end"
+  } else {
+    lappend summary "$label: arrival $arrival ps, slack $slack ps, $start -> $end"
+  }
+  if {![string is double -strict $slack]} {
+    lappend errors "$label: no slack read from $report ($start -> $end)"
+  } elseif {$slack < 0} {
+    lappend errors "$label misses the clock: $start -> $end, slack $slack ps"
+  }
+}
+
+add_path "worst path" $out_dir/worst_path.rpt
 if {$have_loop} {
-  lassign [path_figures $out_dir/loop_path.rpt] start end arrival slack
-  if {$arrival eq ""} {
-    lappend summary "wakeup-select loop: no path found"
-  } else {
-    lappend summary "wakeup-select loop: arrival $arrival ps, slack $slack ps, $start -> $end"
-  }
+  add_path "wakeup-select loop" $out_dir/loop_path.rpt
 }
-set missing_path 0
 foreach {name from through to} $paths {
-  lassign [path_figures $out_dir/path_$name.rpt] start end arrival slack
-  if {$arrival eq ""} {
-    lappend summary "path $name: no path found"
-    set missing_path 1
-  } else {
-    lappend summary "path $name: arrival $arrival ps, slack $slack ps, $start -> $end"
-  }
+  add_path "path $name" $out_dir/path_$name.rpt
 }
+
 set file [open $out_dir/summary.txt w]
 puts $file [join $summary "\n"]
 close $file
 puts [join $summary "\n"]
-if {$have_loop && $arrival eq ""} {
-  exit 1
+foreach error $errors {
+  puts stderr "synthesis failed: $error"
 }
-if {$missing_path} {
+if {[llength $errors] > 0} {
   exit 1
 }
