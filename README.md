@@ -86,7 +86,7 @@ in [doc/design_review.rst](doc/design_review.rst).
 | `make formal` | the proofs listed in [formal/README.rst](formal/README.rst) |
 | `make coverage` | line and branch coverage of the RTL under Verilator, and the test plan's cover points |
 | `make mutants-ci`, `make mutants` | the planted test bugs of [dv/mutants/table.tsv](dv/mutants/table.tsv), the CI rows or all of them |
-| `make synth BUILD=full`, `make synth BUILD=split` | full-size synthesis at 400 MHz, ASAP7 slow corner, which fails when the worst path, the wakeup-select loop or a named path has negative slack or is missing |
+| `make synth BUILD=full`, `make synth BUILD=split` | full-size synthesis at 400 MHz, ASAP7 slow corner. In every block, it fails when the worst path, the wakeup-select loop or a named path has negative slack or is missing |
 | `make pnr BUILD=full`, `make pnr BUILD=split` | layout block by block, outside CI (see [syn/README.rst](syn/README.rst)) |
 | `make equiv BUILD=full`, `make equiv BUILD=split` | equivalence check of every routed block against its RTL, outside CI |
 | `make gls BUILD=full`, `make gls BUILD=split` | the chain and reset_mid tests on the build's synthesized netlist, started from X |
