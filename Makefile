@@ -414,8 +414,8 @@ gls: $(GLS_NETLIST)
 # in the rq_iqsel wrapper, and PNR_PARAMS_<block> or PNR_PARAMS sets
 # parameters (NUM_ENTRIES=32 shrinks the pair).
 # BLOCK=lsu lays out the load-store unit whole, as rq_lsu in build/pnr/lsu.
-# Its load queue is cut to 8 entries, because with 16 and 16 the layout came
-# to just over 40,000 cells.
+# Its load queue is cut to 8 entries, because the full-size unit is past
+# 40,000 cells and with 16 and 16 the layout comes within 500 cells of it.
 # BLOCK=fe lays out the front end unit by unit in build/pnr/fe, because with
 # all ten RAM macros it synthesizes to 47,117 cells even at its smallest legal
 # size. TAGE and the BTB keep their macros at full size, and only the FTQ is

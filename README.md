@@ -318,7 +318,7 @@ forwarding search also has a unit testbench of its own in `make unit`.
 | layout at 8, 16 and 8 entries: cells, unrouted nets, router DRC violations | every net routed, no violation | 32,302, 0, 0 | `make pnr BLOCK=lsu` |
 | layout setup slack, WC / BC | 0 or more | +249.1 / +871.1 ps | `make pnr BLOCK=lsu` |
 | layout hold slack, WC / BC | 0 or more | +76.6 / +15.7 ps | `make pnr BLOCK=lsu` |
-| routed netlist against the RTL | proved equal | proved equal in 5 s | `make equiv BLOCK=lsu` |
+| routed netlist against the RTL | proved equal | proved equal in 9 s | `make equiv BLOCK=lsu` |
 | synthesized netlist from X: tests, unknown control outputs after reset | pass, none | hit and reset_mid pass, none | `make gls BLOCK=lsu` |
 | RTL lines and branches of `rtl/lsu` covered | 90% each | 100% of 621 line points, 100% of 140 branch points, no exclusion | `make coverage BLOCK=lsu` |
 | cover points of the test plan hit | every one | 59 of 59 | `make coverage BLOCK=lsu` |
@@ -373,9 +373,10 @@ Release 1.1 has every feature of the unit's specification, and no test,
 proof or check shows a data corruption or a hang of the unit. What is still
 open is listed here.
 
-- The layout is made at 8 load-queue and 16 store-queue entries, because at
-  16 and 16 it came to 40,065 cells, just over the 40,000-cell limit of one
-  run. Paths that only the full-size queues have are timed in the full-size
+- The layout is made at 8 load-queue and 16 store-queue entries, because the
+  full-size unit is past the 40,000-cell limit of one run, and at 16 and 16
+  it comes to 39,513 cells, too close to that limit to keep
+  (`make pnr BLOCK=lsu`, layout notes). Paths that only the full-size queues have are timed in the full-size
   synthesis only, and the routed netlist is proved equal to its RTL but not
   simulated.
 - The setup margins of the larger fence queues are small (+28.4 ps with
