@@ -376,7 +376,8 @@ open is listed here.
 - The layout is made at 8 load-queue and 16 store-queue entries, because the
   full-size unit is past the 40,000-cell limit of one run, and at 16 and 16
   it comes to 39,513 cells, too close to that limit to keep
-  (`make pnr BLOCK=lsu`, layout notes). Paths that only the full-size queues have are timed in the full-size
+  (`make pnr BLOCK=lsu PNR_PARAMS_rq_lsu="LQ_ENTRIES=16 SQ_ENTRIES=16 FENCES=8"`).
+  Paths that only the full-size queues have are timed in the full-size
   synthesis only, and the routed netlist is proved equal to its RTL but not
   simulated.
 - The setup margins of the larger fence queues are small (+28.4 ps with
