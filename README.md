@@ -212,6 +212,11 @@ check shows a data corruption or a hang. What is still open is listed here.
   specified, so it is looser than the specification there.
 - The routed netlists are not simulated. They are proved equal to the RTL,
   and the gate-level runs use the synthesized netlists, with two tests each.
+- No regression test puts a mispredict or a load cancel in a flush cycle, or
+  cancels a load in the cycle in which a mispredict kills it, and the
+  testbench's replay-event check does not exempt a flush cycle. That these
+  raise no event and have no effect, as `doc/interface.rst` states, was seen
+  only in directed runs outside the regression.
 
 ## Load-store unit
 
