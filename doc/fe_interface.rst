@@ -717,7 +717,7 @@ cycle in C+3.
 
 The first training cycle frees the block's entry and applies its stack
 action. The block is decided in its second training cycle, from the
-prediction-time data of the FTQ entry and the current useful bits. A block
+prediction-time data taken from its FTQ entry and the current useful bits. A block
 *changes an array* when a slot's counter would move (the stored counter is
 not already saturated toward the outcome), when an allocation has a
 candidate, or when a BTB insert, correction or invalidation applies. A block
