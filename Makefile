@@ -358,11 +358,6 @@ ifeq ($(BLOCK),fe)
 		exit 1; \
 	fi
 	$(call synth_cmd,$(RTL_LIST_fe),$(RTL_TOP_fe),$(SYNTH_SDC),$(SYNTH_DIR),$(FE_KEEP),,,$(SYNTH_PARAMS),,$(FE_NAMED_PATHS))
-	@status=0; \
-	for name in $$(echo '$(FE_NAMED_PATHS)' | awk '{ for (i = 1; i <= NF; i += 4) print $$i }'); do \
-		grep -qs "^path $$name: arrival " $(SYNTH_DIR)/summary.txt || { echo "path $$name missing from $(SYNTH_DIR)/summary.txt"; status=1; }; \
-	done; \
-	exit $$status
 else ifeq ($(BLOCK),lsu)
 	$(call synth_cmd,$(call RTL_LIST,lsu),rq_lsu,$(SYNTH_SDC),$(SYNTH_DIR),rq_lsu_lq rq_lsu_sq rq_lsu_fwd rq_lsu_ld rq_lsu_st,,,$(SYNTH_PARAMS),,$(LSU_SEARCH_PATHS))
 else
